@@ -1,0 +1,709 @@
+=====================================
+Hamlet-BISR Microarchitecture
+=====================================
+
+1. Structure
+============
+
+The top level ``hb_bisr`` instantiates the seven units and connects them by
+name. It holds no logic of its own. Each unit is a directory under ``rtl/``
+with one module per file, and ``rtl/include/hb_defs.vh`` holds the codes that
+more than one unit uses (slot kinds, phases, result states, reasons, ring
+modes, fuse header fields).
+
+Every unit port is registered at its source unless this document says
+otherwise. Nothing crosses from a register of one unit through the logic of a
+second unit into a register of a third. A unit starts on a one-cycle
+``*_start`` pulse and answers with a one-cycle ``*_done`` pulse. Streams are
+valid/ready: a transfer happens in a cycle where both are high, and a source
+never withdraws or changes a valid beat before it is taken.
+
+1.1 Build parameters
+--------------------
+
+Every unit takes the build parameters that it needs, with these names and the
+large build's values as defaults.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Formal
+     - Meaning
+   * - ``SPARE_ROWS``
+     - 5
+     - 3
+     - 2
+     - Sr, row entries per memory at most
+   * - ``SPARE_COLS``
+     - 5
+     - 3
+     - 2
+     - Sc, column entries per memory at most
+   * - ``MEMORIES``
+     - 16
+     - 4
+     - 2
+     - memories in the group
+   * - ``ROW_BITS``
+     - 10
+     - 9
+     - 3
+     - R, row address bits
+   * - ``COL_BITS``
+     - 10
+     - 9
+     - 3
+     - C, physical column address bits
+   * - ``WORD_BITS``
+     - 128
+     - 64
+     - 4
+     - widest data word
+   * - ``FUSE_BITS``
+     - 4096
+     - 1024
+     - 128
+     - fuse array size in bits
+   * - ``FUSE_BLOCKS``
+     - 4
+     - 4
+     - 2
+     - header words in the fuse directory
+
+The per-memory geometry is passed as packed vectors with fixed field widths,
+memory m in field m.
+
+.. list-table:: Geometry vectors
+   :header-rows: 1
+
+   * - Parameter
+     - Field bits
+     - Meaning
+   * - ``MEM_ROWS``
+     - 16
+     - main rows (a power of two is not required)
+   * - ``MEM_MUX_LOG2``
+     - 4
+     - log2 of the column-mux factor CM, 1 to 4
+   * - ``MEM_WIDTH``
+     - 8
+     - word width W, 1 to ``WORD_BITS``
+   * - ``MEM_INTERLEAVE``
+     - 1
+     - 1 for bit interleave
+   * - ``MEM_SPARE_ROWS``
+     - 4
+     - Sr(m), 0 to ``SPARE_ROWS``
+   * - ``MEM_SPARE_COLS``
+     - 4
+     - Sc(m), 0 to ``SPARE_COLS``
+
+Derived widths used below: ``MEM_BITS`` = max(1, clog2(``MEMORIES``)),
+``SLOTS`` = Sr+Sc, ``SLOT_BITS`` = clog2(``SLOTS``), ``COUNT_BITS`` =
+clog2(Sc+2), ``LINE_BITS`` = max(R, C), ``ADDR_BITS`` = R + 4,
+``FUSE_ADDR_BITS`` = clog2(``FUSE_BITS``), ``FUSE_WORD_BITS`` =
+``FUSE_ADDR_BITS`` - 5. Vectors of per-slot or per-entry fields place item k
+at ``[k*WIDTH +: WIDTH]``.
+
+2. Unit ports
+=============
+
+The tables below list every port between units. Clock ``clk`` and the
+synchronous active-low reset ``rst_n`` go to every unit and are not repeated.
+
+2.1 hb_bist
+-----------
+
+The sequencer runs either the two spare phases (spare rows, then spare columns
+with the crossing rows) or the array phase of one memory, as chosen at
+``bist_start``. It issues one operation per cycle while ``m_op_stall`` is low.
+An operation is transferred in a cycle where ``m_op_valid`` is high and
+``m_op_stall`` is low, and the sequencer holds its outputs otherwise.
+
+.. list-table:: hb_bist ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``bist_start``
+     - in
+     - 1
+     - start pulse
+   * - ``bist_array``
+     - in
+     - 1
+     - 0 spare phases, 1 array phase (sampled at start)
+   * - ``bist_memory``
+     - in
+     - MEM_BITS
+     - memory index (sampled at start)
+   * - ``bist_order``
+     - in
+     - 1
+     - 0 row-fast, 1 column-fast
+   * - ``bist_background``
+     - in
+     - 2
+     - ``BG_*`` code
+   * - ``bist_mcode``
+     - in
+     - 16 x 16
+     - march elements, element e at ``[16e +: 16]``
+   * - ``bist_abort``
+     - in
+     - 1
+     - stop at once; ``bist_done`` follows
+   * - ``bist_done``
+     - out
+     - 1
+     - pulse after the last operation is transferred, or after abort
+   * - ``bist_last_issue``
+     - out
+     - 1
+     - pulse in the cycle the last array operation is transferred
+   * - ``m_op_valid``
+     - out
+     - 1
+     - operation valid
+   * - ``m_op_stall``
+     - in
+     - 1
+     - registered stall from hb_cmp
+   * - ``m_op_write``
+     - out
+     - 1
+     - write (else read)
+   * - ``m_op_invert``
+     - out
+     - 1
+     - inverted background data
+   * - ``m_op_row``
+     - out
+     - R
+     - main row, or spare row index when ``m_op_spare_row``
+   * - ``m_op_mux``
+     - out
+     - 4
+     - mux select s (0 in the spare-column phase)
+   * - ``m_op_spare_row``
+     - out
+     - 1
+     - spare-row access
+   * - ``m_op_spare_col``
+     - out
+     - 1
+     - spare-column access
+   * - ``m_op_phase``
+     - out
+     - 2
+     - ``PHASE_*`` code
+   * - ``m_op_background``
+     - out
+     - 2
+     - background of the session
+   * - ``m_op_memory``
+     - out
+     - MEM_BITS
+     - memory index
+   * - ``m_op_last``
+     - out
+     - 1
+     - last operation of the phase
+
+2.2 hb_cmp
+----------
+
+.. list-table:: hb_cmp ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_op_*``
+     - in
+     - as hb_bist
+     - operation stream from hb_bist (``s_op_stall`` is an output)
+   * - ``m_mem_ce``
+     - out
+     - MEMORIES
+     - chip enable per memory (registered)
+   * - ``m_mem_we``
+     - out
+     - 1
+     - write enable (registered)
+   * - ``m_mem_addr``
+     - out
+     - R+4
+     - word address {row, s} (registered)
+   * - ``m_mem_wdata``
+     - out
+     - WORD_BITS
+     - write data (registered)
+   * - ``m_mem_spare_row``
+     - out
+     - 1
+     - spare-row access (registered)
+   * - ``m_mem_spare_col``
+     - out
+     - 1
+     - spare-column access (registered)
+   * - ``s_mem_rdata``
+     - in
+     - MEMORIES x WORD_BITS
+     - read data, two cycles after the read
+   * - ``m_fw_valid``
+     - out
+     - 1
+     - fault word valid
+   * - ``m_fw_ready``
+     - in
+     - 1
+     - hb_fc takes the word
+   * - ``m_fw_row``
+     - out
+     - R
+     - row of the word
+   * - ``m_fw_count``
+     - out
+     - COUNT_BITS
+     - failing bits n, saturated at Sc+1; 0 on a bare end marker
+   * - ``m_fw_cols``
+     - out
+     - Sc x C
+     - failing columns ascending, column k valid for k < n when n <= Sc
+   * - ``m_fw_last``
+     - out
+     - 1
+     - final transfer of the array phase
+   * - ``cov_row``
+     - in
+     - SLOTS x R
+     - rows held by hb_fc slots
+   * - ``cov_valid``
+     - in
+     - SLOTS
+     - slot k covers ``cov_row[k]`` (PIVOT_R or LINE_R)
+   * - ``cmp_test_only``
+     - in
+     - 1
+     - count failing words only, send no fault words
+   * - ``cmp_log_clear``
+     - in
+     - 1
+     - clear the spare-phase log
+   * - ``cmp_flush``
+     - in
+     - 1
+     - discard every operation and word in flight
+   * - ``cmp_idle``
+     - out
+     - 1
+     - no operation or word in flight
+   * - ``cmp_fail_word``
+     - out
+     - 1
+     - pulse per failing array word
+   * - ``cmp_stall_cycle``
+     - out
+     - 1
+     - pulse per cycle with a valid operation held by the stall
+   * - ``log_row_fail``
+     - out
+     - Sr
+     - spare row i failed at least once
+   * - ``log_row_multi``
+     - out
+     - Sr
+     - spare row i failed on two or more columns
+   * - ``log_row_line``
+     - out
+     - Sr x C
+     - first failing column of spare row i
+   * - ``log_col_fail``
+     - out
+     - Sc
+     - spare column j failed at least once in a main row
+   * - ``log_col_multi``
+     - out
+     - Sc
+     - spare column j failed in two or more main rows
+   * - ``log_col_line``
+     - out
+     - Sc x R
+     - first failing main row of spare column j
+   * - ``log_cross``
+     - out
+     - Sr x Sc
+     - crossing cell (i, j) failed, bit ``i*Sc + j``
+
+hb_cmp clears the log on ``cmp_log_clear``, which hb_csr pulses before the
+spare phases of every memory.
+
+2.3 hb_fc
+---------
+
+.. list-table:: hb_fc ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fc_seed_start``
+     - in
+     - 1
+     - clear the slots and seed them for ``fc_memory``
+   * - ``fc_memory``
+     - in
+     - MEM_BITS
+     - memory index (sampled at start)
+   * - ``fc_seed_done``
+     - out
+     - 1
+     - seeding finished (``fc_aborted`` valid)
+   * - ``fc_collect_done``
+     - out
+     - 1
+     - pulse when the ``m_fw_last`` word has been handled, or in the
+       cycle the collection aborts
+   * - ``fc_aborted``
+     - out
+     - 1
+     - the memory is unrepairable; held until the next seed start
+   * - ``fc_reason``
+     - out
+     - 3
+     - ``WHY_*`` code
+   * - ``inuse_row_en``, ``inuse_row_addr``
+     - in
+     - Sr, Sr x R
+     - row entries of the captured segment
+   * - ``inuse_col_en``, ``inuse_col_addr``
+     - in
+     - Sc, Sc x C
+     - column entries of the captured segment
+   * - ``log_*``
+     - in
+     - as hb_cmp
+     - spare-phase log
+   * - ``s_fw_*``
+     - in
+     - as hb_cmp
+     - fault words (``s_fw_ready`` is an output)
+   * - ``cov_row``, ``cov_valid``
+     - out
+     - SLOTS x R, SLOTS
+     - covered rows for hb_cmp
+   * - ``slot_kind``
+     - out
+     - SLOTS x 4
+     - slot kinds
+   * - ``slot_row``, ``slot_col``
+     - out
+     - SLOTS x R, SLOTS x C
+     - slot addresses
+   * - ``rspill_valid``, ``rspill_col``
+     - out
+     - SLOTS, SLOTS x C
+     - row spill of each slot (column of the second fault in its row)
+   * - ``rspill_ptr_valid``, ``rspill_ptr``
+     - out
+     - SLOTS, SLOTS x SLOT_BITS
+     - slot whose column equals the row spill's column
+   * - ``cspill_valid``, ``cspill_row``
+     - out
+     - SLOTS, SLOTS x R
+     - column spill of each slot
+   * - ``cspill_ptr_valid``, ``cspill_ptr``
+     - out
+     - SLOTS, SLOTS x SLOT_BITS
+     - slot whose row equals the column spill's row
+
+The slot and spill state is held unchanged from ``fc_collect_done`` until the
+next ``fc_seed_start``, and hb_ra reads it in place. The storage registers are
+named ``slot_kind_reg``, ``slot_row_reg``, ``slot_col_reg``,
+``rspill_valid_reg``, ``rspill_col_reg``, ``rspill_ptr_valid_reg``,
+``rspill_ptr_reg``, ``cspill_valid_reg``, ``cspill_row_reg``,
+``cspill_ptr_valid_reg`` and ``cspill_ptr_reg``, because make synth counts
+their flops against the closed form.
+
+After an abort hb_fc keeps ``s_fw_ready`` high and drops every word until the
+next seed start.
+
+2.4 hb_ra
+---------
+
+.. list-table:: hb_ra ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ra_start``
+     - in
+     - 1
+     - start the search on the held collector state
+   * - ``ra_abort``
+     - in
+     - 1
+     - stop; ``ra_done`` follows with ``ra_repairable`` low
+   * - ``ra_done``
+     - out
+     - 1
+     - pulse in the cycle the result is registered
+   * - ``ra_repairable``
+     - out
+     - 1
+     - a feasible assignment was found
+   * - ``ra_has_new``
+     - out
+     - 1
+     - the result holds at least one new line
+   * - ``ra_unusable_row``, ``ra_unusable_col``
+     - out
+     - Sr, Sc
+     - entries that must not take a new line (bad, absent or discarded)
+   * - ``slot_*``, ``rspill_*``, ``cspill_*``
+     - in
+     - as hb_fc
+     - collector state
+   * - ``m_res_valid``, ``m_res_ready``
+     - out, in
+     - 1, 1
+     - result stream, one new line per beat, in slot order
+   * - ``m_res_row``
+     - out
+     - 1
+     - 1 for a row line, 0 for a column line
+   * - ``m_res_addr``
+     - out
+     - LINE_BITS
+     - line address
+   * - ``m_res_last``
+     - out
+     - 1
+     - last line of the result
+
+The outputs after ``ra_done`` stay valid until the next ``ra_start``. The
+stream is offered from ``ra_done`` on and is taken by hb_rep during a write
+command.
+
+2.5 hb_rep
+----------
+
+.. list-table:: hb_rep ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rep_start``
+     - in
+     - 1
+     - start a command
+   * - ``rep_cmd``
+     - in
+     - 1
+     - ``CMD_CAPTURE`` or ``CMD_WRITE``
+   * - ``rep_memory``
+     - in
+     - MEM_BITS
+     - memory index
+   * - ``rep_done``
+     - out
+     - 1
+     - command finished (after the update strobe for a write)
+   * - ``inuse_row_en``, ``inuse_row_addr``, ``inuse_col_en``,
+       ``inuse_col_addr``
+     - out
+     - as hb_fc
+     - the captured segment
+   * - ``rep_rows_used``, ``rep_cols_used``, ``rep_unfused``
+     - out
+     - 4 each
+     - enabled row entries, enabled column entries and enabled entries not
+       fused, of the captured or written segment
+   * - ``s_res_*``
+     - in
+     - as hb_ra
+     - new lines (``s_res_ready`` is an output)
+   * - ``ra_unusable_row``, ``ra_unusable_col``
+     - in
+     - Sr, Sc
+     - entries that must not take a new line
+   * - ``m_chain_shift``, ``m_chain_si``, ``m_chain_update``
+     - out
+     - 1 each
+     - chain port (registered)
+   * - ``s_chain_so``
+     - in
+     - 1
+     - serial output of the last macro
+   * - ``s_ring_*``
+     - in/out
+     - see 2.7
+     - ring port for hb_fuse
+
+2.6 hb_fuse
+-----------
+
+.. list-table:: hb_fuse ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fuse_prog_start``
+     - in
+     - 1
+     - append a block of the unfused entries
+   * - ``fuse_abort``
+     - in
+     - 1
+     - stop after the pulse in progress, leave the block uncommitted
+   * - ``fuse_read_cycles``
+     - in
+     - 5
+     - read access time for programming and verify, 1 to 16
+   * - ``fuse_pulse_cycles``
+     - in
+     - 16
+     - program pulse width, at least 1
+   * - ``fuse_prog_done``
+     - out
+     - 1
+     - programming finished
+   * - ``fuse_status``
+     - out
+     - 3
+     - ``FST_*`` code of the last programming
+   * - ``fuse_headers_used``
+     - out
+     - 4
+     - header words that read non-zero (directory scan)
+   * - ``fuse_bits_used``
+     - out
+     - 13
+     - first free data bit address
+   * - ``fuse_ready``
+     - out
+     - 1
+     - the reload after reset has finished (level)
+   * - ``m_fuse_read``, ``m_fuse_addr``
+     - out
+     - 1, FUSE_WORD_BITS
+     - read request and word address, held for the access time
+   * - ``s_fuse_rdata``
+     - in
+     - 32
+     - read data, valid after the access time
+   * - ``m_fuse_prog``, ``m_fuse_prog_addr``
+     - out
+     - 1, FUSE_ADDR_BITS
+     - program pulse and bit address
+   * - ``m_ring_*``
+     - in/out
+     - see 2.7
+     - ring port to hb_rep
+
+2.7 Ring port between hb_fuse and hb_rep
+----------------------------------------
+
+hb_fuse moves the chain through hb_rep one bit at a time. It pulses
+``ring_start`` with ``ring_mode``, ``ring_set_fused`` and ``ring_update``, then
+requests shifts with ``ring_step``. A step requested in cycle t is performed in
+cycle t+1, when hb_rep raises ``ring_valid`` and shows the bit leaving the
+chain with its position. In that same cycle hb_fuse drives ``ring_in``, which
+hb_rep uses as the mode says. hb_fuse may hold ``ring_step`` high in every
+cycle, so a rotation runs at one bit per cycle. After the last chain bit hb_rep
+performs its own realignment shift and pulses ``ring_done``, and it pulses
+``m_chain_update`` first when ``ring_update`` was set.
+
+.. list-table:: Ring port (names as seen at hb_rep, which is the slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir at hb_rep
+     - Width
+     - Meaning
+   * - ``s_ring_start``
+     - in
+     - 1
+     - start a rotation
+   * - ``s_ring_mode``
+     - in
+     - 2
+     - ``RING_READ``, ``RING_LOAD`` or ``RING_MERGE``
+   * - ``s_ring_set_fused``
+     - in
+     - 1
+     - set each entry's fused bit from its enable as written back
+   * - ``s_ring_update``
+     - in
+     - 1
+     - pulse the update strobe at the end
+   * - ``s_ring_step``
+     - in
+     - 1
+     - shift once in the next cycle
+   * - ``s_ring_valid``
+     - out
+     - 1
+     - a chain bit is shown this cycle
+   * - ``s_ring_bit``
+     - out
+     - 1
+     - the bit leaving the chain
+   * - ``s_ring_memory``
+     - out
+     - MEM_BITS
+     - its memory
+   * - ``s_ring_entry_row``
+     - out
+     - 1
+     - it belongs to a row entry
+   * - ``s_ring_entry``
+     - out
+     - 3
+     - entry index
+   * - ``s_ring_enable``
+     - out
+     - 1
+     - it is the entry's enable bit
+   * - ``s_ring_fused``
+     - out
+     - 1
+     - the entry's fused bit
+   * - ``s_ring_last``
+     - out
+     - 1
+     - last chain bit of the rotation
+   * - ``s_ring_in``
+     - in
+     - 1
+     - fuse bit for this position (LOAD and MERGE)
+   * - ``s_ring_done``
+     - out
+     - 1
+     - rotation finished and the ring is aligned
+
+hb_fuse names the same ports ``m_ring_*``. A rotation from hb_fuse and a
+command from hb_csr never overlap, because hb_csr starts no command before
+``fuse_ready`` and starts programming only after the last memory.
+
+2.8 hb_csr
+----------
+
+hb_csr drives every ``*_start``, ``*_abort``, ``bist_*`` option,
+``cmp_test_only``, ``cmp_log_clear``, ``cmp_flush``, ``fuse_read_cycles`` and
+``fuse_pulse_cycles`` and reads every ``*_done`` and status output listed
+above. Its sequencer is described in the specification, section 4.
