@@ -1,0 +1,163 @@
+=====================================
+Hamlet-BISR Design Review
+=====================================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and a second review of the plan followed. Each
+finding was shown with a concrete failing case. The table gives the case, its
+severity, the fix that the specification now carries, and the test or run that
+covers it. "Not yet covered" means that no test or run exercises the case yet.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Three columns are allocated early and cols_left drops to 0. A later
+       march element rereads the same stuck cells, each one-bit word counts as
+       a must-repair row, and rows run out on a repairable memory. A short
+       across two columns of one word fails the same way.
+     - High
+     - The must-repair test counts only failing bits in uncovered columns, and
+       words with n <= Sc carry all their columns (specification 7.3).
+     - Not yet covered
+   * - 2
+     - An open word line and an open bit line cross the spares. Every spare
+       row fails in the bad column and every spare column in the bad row, all
+       spares are marked bad, and the memory aborts on its first fault.
+     - High
+     - Each spare logs its first failing line and a multi flag. A spare that
+       failed on one line is kept, and the line is allocated or a WEAK slot is
+       seeded (specification 6).
+     - Not yet covered
+   * - 3
+     - A repair made in a session without fuse programming is seen as in use
+       by a later programming session, which adds nothing for it, so the
+       repair is lost at the next power-on.
+     - High
+     - hb_rep keeps a fused bit per entry, set at reload and at commit, and
+       programming writes every enabled entry that is not fused
+       (specification 9.2, 10.3).
+     - Not yet covered
+   * - 4
+     - A memory with no row spares sees three faults in one row. The spill
+       collision allocates the row with rows_left = 0 and aborts, although
+       columns would repair it.
+     - High
+     - Early allocations fall back to the other line when their kind is
+       exhausted, and only forced allocations abort (specification 7.2).
+     - Not yet covered
+   * - 5
+     - A fused spare column fails only through a coupling fault in the array
+       phase. Its faults are collected, the same column gets a second spare,
+       and two enabled entries name one address.
+     - High
+     - FUSED slots keep the in-use line, a fault on an in-use line is covered
+       by the other kind, and allocating an in-use line aborts (specification
+       7.3 rule 2).
+     - Not yet covered
+   * - 6
+     - An abort during header programming leaves a damaged header, the reload
+       stops there, and every later block is lost or overwritten.
+     - High
+     - Headers sit in a fixed directory with offset, length and a Berger code,
+       and a damaged or uncommitted header loses only its own block
+       (specification 10.1).
+     - Not yet covered
+   * - 7
+     - START in the first cycle after reset begins a session while the reload
+       is still rotating the chain, a fused spare looks free, and the OR of
+       two blocks corrupts an address.
+     - High
+     - START is refused and ABORT has no effect until the reload has finished
+       (specification 12).
+     - Not yet covered
+   * - 8
+     - The last reads of a memory are five-bit failing words, each taking
+       three collector cycles, so an unrepairable search ends past 284 cycles.
+     - High
+     - No setup pass in the search, covered rows skip extraction, and the
+       budget keeps 11 cycles for trailing words (specification 8.4).
+     - Not yet covered
+   * - 9
+     - The reload rotates once per block, so its cycle count depends on the
+       number of blocks and on the fuse read time.
+     - Medium
+     - One rotation per header slot and a fixed read time with prefetch at
+       reload (specification 10.4).
+     - Not yet covered
+   * - 10
+     - Finding the second failing bit of 128 and adding s x W for a 72-bit
+       word does not fit one 2.22 ns stage.
+     - Medium
+     - Extraction and column mapping are separate stages (specification 5.1).
+     - Not yet covered
+   * - 11
+     - An equality matrix or word-tracking flops in the collector make its
+       flop count differ from the closed form.
+     - Medium
+     - Spill pointers replace the matrix, and the closed form covers exactly
+       the named slot and spill registers (specification 13).
+     - Not yet covered
+   * - 12
+     - hb_cmp needs about 9,600 cells against the 5,000 planned.
+     - Medium
+     - The expected word is rebuilt from address and background, and the
+       budget is split again with the total under 30,000.
+     - Not yet covered
+   * - 13
+     - Two chained collector updates in one cycle take about 2.8 ns.
+     - Medium
+     - The second fault of a cycle is evaluated in parallel against each
+       outcome of the first (specification 7.3).
+     - Not yet covered
+   * - 14
+     - Spare column 0 has one stuck cell in row 20 and array column 7 is bad.
+       Row 20 is seeded as allocated, the result maps column 7 to spare
+       column 0, and a read of row 20, column 7 returns the stuck cell because
+       the spare column's cell served the crossing.
+     - High
+     - The crossing of a repaired row and a repaired column is served by the
+       crossing cell of the two spares, and the crossing cells are tested in
+       the spare-column phase (specification 2.2, 3.3, 6.2).
+     - Not yet covered
+   * - 15
+     - A committed block ends with an address of zeros. A new block starting
+       just past the last programmed one bit overwrites those zeros, passes
+       its own read-back and corrupts the older block.
+     - High
+     - New data starts at the largest of the end of every valid header and
+       one past the last programmed bit (specification 10.3).
+     - Not yet covered
+   * - 16
+     - An unused spare row with one bad cell in column 7 takes the only spare
+       column, so a bad array column 9 makes the memory unrepairable. In the
+       next session column 7 is in use and is seeded again, which aborts.
+     - High
+     - A line already covered or in use is not seeded again, and an unused
+       spare that failed on one line becomes a WEAK slot whose assignment is
+       left to the search (specification 6.2).
+     - Not yet covered
+   * - 17
+     - An abort during the write rotation leaves an enabled entry in the
+       chain for a memory reported as aborted.
+     - High
+     - The start of a write rotation is the commit point. It completes, the
+       strobe is pulsed and the memory's normal result is reported before the
+       abort is honoured (specification 11).
+     - Not yet covered
+   * - 18
+     - Two uncovered spills that lie on one column are counted as two lines,
+       so a repairable memory with one free spare is rejected.
+     - Medium
+     - Not fixed. The analyzer counts uncovered spills, as the architecture
+       gives it. The loss is measured against the optimal solver.
+     - Not yet covered

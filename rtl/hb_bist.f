@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/bist/hb_bist.v
