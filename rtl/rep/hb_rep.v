@@ -1,0 +1,376 @@
+// =============================================================================
+// hb_rep.v : repair encoder, segment table and chain commands
+// =============================================================================
+
+module hb_rep #(
+    parameter integer                  SPARE_ROWS     = 5,
+    parameter integer                  SPARE_COLS     = 5,
+    parameter integer                  MEMORIES       = 16,
+    parameter integer                  ROW_BITS       = 10,
+    parameter integer                  COL_BITS       = 10,
+    parameter         [MEMORIES*4-1:0] MEM_SPARE_ROWS = {16{4'd5}},
+    parameter         [MEMORIES*4-1:0] MEM_SPARE_COLS = {16{4'd5}}
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // commands
+    input  wire                                               rep_start,
+    input  wire                                               rep_cmd,
+    input  wire [((MEMORIES > 1) ? $clog2(MEMORIES) : 1)-1:0] rep_memory,
+    output wire                                               rep_done,
+
+    // captured segment
+    output wire [         SPARE_ROWS-1:0] inuse_row_en,
+    output wire [SPARE_ROWS*ROW_BITS-1:0] inuse_row_addr,
+    output wire [         SPARE_COLS-1:0] inuse_col_en,
+    output wire [SPARE_COLS*COL_BITS-1:0] inuse_col_addr,
+    output wire [                    3:0] rep_rows_used,
+    output wire [                    3:0] rep_cols_used,
+    output wire [                    3:0] rep_unfused,
+
+    // new lines
+    input  wire                                                     s_res_valid,
+    output wire                                                     s_res_ready,
+    input  wire                                                     s_res_row,
+    input  wire [((ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS)-1:0] s_res_addr,
+    input  wire                                                     s_res_last,
+    input  wire [                                   SPARE_ROWS-1:0] ra_unusable_row,
+    input  wire [                                   SPARE_COLS-1:0] ra_unusable_col,
+
+    // chain port
+    output wire m_chain_shift,
+    output wire m_chain_si,
+    output wire m_chain_update,
+    input  wire s_chain_so,
+
+    // ring port
+    input  wire                                               s_ring_start,
+    input  wire [                                        1:0] s_ring_mode,
+    input  wire                                               s_ring_set_fused,
+    input  wire                                               s_ring_update,
+    input  wire                                               s_ring_step,
+    output wire                                               s_ring_valid,
+    output wire                                               s_ring_bit,
+    output wire [((MEMORIES > 1) ? $clog2(MEMORIES) : 1)-1:0] s_ring_memory,
+    output wire                                               s_ring_entry_row,
+    output wire [                                        2:0] s_ring_entry,
+    output wire                                               s_ring_enable,
+    output wire                                               s_ring_fused,
+    output wire                                               s_ring_last,
+    input  wire                                               s_ring_in,
+    output wire                                               s_ring_done
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "hb_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer MEM_BITS = (MEMORIES > 1) ? $clog2(MEMORIES) : 1;
+  localparam integer SLOTS = SPARE_ROWS + SPARE_COLS;
+  localparam integer LINE_BITS = (ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS;
+  localparam integer BIT_INDEX_BITS = $clog2(LINE_BITS + 1);
+  localparam [BIT_INDEX_BITS-1:0] ROW_BIT_CODE = ROW_BITS[BIT_INDEX_BITS-1:0];
+  localparam [BIT_INDEX_BITS-1:0] COL_BIT_CODE = COL_BITS[BIT_INDEX_BITS-1:0];
+
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_INTAKE = 2'd1;
+  localparam [1:0] STATE_ROTATE = 2'd2;
+
+  // ------------------------------------------------------------ helpers
+  function automatic [3:0] count_ones;
+    input [SLOTS-1:0] bits;
+    integer index;
+    begin
+      count_ones = 4'd0;
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        count_ones = count_ones + {3'd0, bits[index]};
+      end
+    end
+  endfunction
+
+  function automatic [SPARE_ROWS-1:0] present_rows;
+    input [3:0] count;
+    integer index;
+    begin
+      for (index = 0; index < SPARE_ROWS; index = index + 1) begin
+        present_rows[index] = (index < count);
+      end
+    end
+  endfunction
+
+  function automatic [SPARE_COLS-1:0] present_cols;
+    input [3:0] count;
+    integer index;
+    begin
+      for (index = 0; index < SPARE_COLS; index = index + 1) begin
+        present_cols[index] = (index < count);
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------ command state
+  reg  [           1:0] state_reg;
+  reg                   write_reg;
+  reg  [  MEM_BITS-1:0] memory_reg;
+  reg  [SPARE_ROWS-1:0] present_row_reg;
+  reg  [SPARE_COLS-1:0] present_col_reg;
+  reg                   ready_reg;
+
+  wire                  command_start = rep_start && (state_reg == STATE_IDLE);
+  wire                  taken = s_res_valid && ready_reg;
+  wire                  capture_start = command_start && (rep_cmd == CMD_CAPTURE);
+  wire                  write_rotate = taken && s_res_last;
+  wire                  command_done;
+
+  reg  [           3:0] rows_of_memory;
+  reg  [           3:0] cols_of_memory;
+  reg  [SPARE_ROWS-1:0] row_mask;
+  reg  [SPARE_COLS-1:0] col_mask;
+
+  always @* begin
+    rows_of_memory = MEM_SPARE_ROWS[rep_memory*4+:4];
+    cols_of_memory = MEM_SPARE_COLS[rep_memory*4+:4];
+    row_mask       = present_rows(rows_of_memory);
+    col_mask       = present_cols(cols_of_memory);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= STATE_IDLE;
+      write_reg       <= 1'b0;
+      memory_reg      <= {MEM_BITS{1'b0}};
+      present_row_reg <= {SPARE_ROWS{1'b0}};
+      present_col_reg <= {SPARE_COLS{1'b0}};
+      ready_reg       <= 1'b0;
+    end else begin
+      if (command_start) begin
+        write_reg       <= (rep_cmd == CMD_WRITE);
+        memory_reg      <= rep_memory;
+        present_row_reg <= row_mask;
+        present_col_reg <= col_mask;
+        ready_reg       <= (rep_cmd == CMD_WRITE);
+        state_reg       <= (rep_cmd == CMD_WRITE) ? STATE_INTAKE : STATE_ROTATE;
+      end else if (write_rotate) begin
+        ready_reg <= 1'b0;
+        state_reg <= STATE_ROTATE;
+      end else if (command_done) begin
+        state_reg <= STATE_IDLE;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ rotation engine
+  wire                      position_shift;
+  wire [      MEM_BITS-1:0] position_memory;
+  wire                      position_col;
+  wire [               2:0] position_entry;
+  wire [BIT_INDEX_BITS-1:0] position_bit;
+  wire                      position_enable;
+  wire                      position_last;
+  wire                      chain_bit;
+  wire [MEMORIES*SLOTS-1:0] fused;
+  reg                       table_bit;
+
+  hb_rep_ring #(
+      .SPARE_ROWS    (SPARE_ROWS),
+      .SPARE_COLS    (SPARE_COLS),
+      .MEMORIES      (MEMORIES),
+      .ROW_BITS      (ROW_BITS),
+      .COL_BITS      (COL_BITS),
+      .MEM_SPARE_ROWS(MEM_SPARE_ROWS),
+      .MEM_SPARE_COLS(MEM_SPARE_COLS)
+  ) u_ring (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rotate_start    (s_ring_start || capture_start || write_rotate),
+      .rotate_fuse     (s_ring_start),
+      .rotate_mode     (s_ring_start ? s_ring_mode : RING_READ),
+      .rotate_set_fused(s_ring_start && s_ring_set_fused),
+      .rotate_update   (s_ring_start ? s_ring_update : write_rotate),
+      .rotate_step     (s_ring_step),
+      .rotate_in       (s_ring_in),
+      .write_enable    (write_reg),
+      .write_memory    (memory_reg),
+      .write_bit       (table_bit),
+      .position_shift  (position_shift),
+      .position_memory (position_memory),
+      .position_col    (position_col),
+      .position_entry  (position_entry),
+      .position_bit    (position_bit),
+      .position_enable (position_enable),
+      .position_last   (position_last),
+      .chain_bit       (chain_bit),
+      .ring_valid      (s_ring_valid),
+      .ring_fused      (s_ring_fused),
+      .ring_done       (s_ring_done),
+      .command_done    (command_done),
+      .fused           (fused),
+      .m_chain_shift   (m_chain_shift),
+      .m_chain_si      (m_chain_si),
+      .m_chain_update  (m_chain_update),
+      .s_chain_so      (s_chain_so)
+  );
+
+  // ------------------------------------------------------------ segment table
+  reg [SPARE_ROWS-1:0] row_en_reg;
+  reg [SPARE_ROWS*ROW_BITS-1:0] row_addr_reg;
+  reg [SPARE_COLS-1:0] col_en_reg;
+  reg [SPARE_COLS*COL_BITS-1:0] col_addr_reg;
+
+  reg [SPARE_ROWS-1:0] row_en_next;
+  reg [SPARE_ROWS*ROW_BITS-1:0] row_addr_next;
+  reg [SPARE_COLS-1:0] col_en_next;
+  reg [SPARE_COLS*COL_BITS-1:0] col_addr_next;
+
+  wire capture_shift = position_shift && (state_reg == STATE_ROTATE) && !write_reg
+                     && (position_memory == memory_reg);
+
+  // new lines fill the lowest free usable entry
+  reg [SPARE_ROWS-1:0] row_free;
+  reg [SPARE_COLS-1:0] col_free;
+  reg [SPARE_ROWS-1:0] row_pick;
+  reg [SPARE_COLS-1:0] col_pick;
+  integer write_entry;
+  integer read_entry;
+  integer bit_index;
+
+  always @* begin
+    row_free = ~row_en_reg & ~ra_unusable_row & present_row_reg;
+    col_free = ~col_en_reg & ~ra_unusable_col & present_col_reg;
+    row_pick = row_free & (~row_free + {{(SPARE_ROWS - 1) {1'b0}}, 1'b1});
+    col_pick = col_free & (~col_free + {{(SPARE_COLS - 1) {1'b0}}, 1'b1});
+    if (!taken || !s_res_row) begin
+      row_pick = {SPARE_ROWS{1'b0}};
+    end
+    if (!taken || s_res_row) begin
+      col_pick = {SPARE_COLS{1'b0}};
+    end
+
+    row_en_next   = row_en_reg;
+    row_addr_next = row_addr_reg;
+    col_en_next   = col_en_reg;
+    col_addr_next = col_addr_reg;
+
+    if (capture_start) begin
+      row_en_next   = {SPARE_ROWS{1'b0}};
+      row_addr_next = {(SPARE_ROWS * ROW_BITS) {1'b0}};
+      col_en_next   = {SPARE_COLS{1'b0}};
+      col_addr_next = {(SPARE_COLS * COL_BITS) {1'b0}};
+    end
+
+    for (write_entry = 0; write_entry < SPARE_ROWS; write_entry = write_entry + 1) begin
+      if (capture_shift && !position_col && position_entry == write_entry[2:0]
+          && position_enable) begin
+        row_en_next[write_entry] = chain_bit;
+      end
+      for (bit_index = 0; bit_index < ROW_BITS; bit_index = bit_index + 1) begin
+        if (capture_shift && !position_col && position_entry == write_entry[2:0]
+            && position_bit == ROW_BIT_CODE - bit_index[BIT_INDEX_BITS-1:0]) begin
+          row_addr_next[write_entry*ROW_BITS+bit_index] = chain_bit;
+        end
+      end
+      if (row_pick[write_entry]) begin
+        row_en_next[write_entry] = 1'b1;
+        row_addr_next[write_entry*ROW_BITS+:ROW_BITS] = s_res_addr[ROW_BITS-1:0];
+      end
+    end
+
+    for (write_entry = 0; write_entry < SPARE_COLS; write_entry = write_entry + 1) begin
+      if (capture_shift && position_col && position_entry == write_entry[2:0]
+          && position_enable) begin
+        col_en_next[write_entry] = chain_bit;
+      end
+      for (bit_index = 0; bit_index < COL_BITS; bit_index = bit_index + 1) begin
+        if (capture_shift && position_col && position_entry == write_entry[2:0]
+            && position_bit == COL_BIT_CODE - bit_index[BIT_INDEX_BITS-1:0]) begin
+          col_addr_next[write_entry*COL_BITS+bit_index] = chain_bit;
+        end
+      end
+      if (col_pick[write_entry]) begin
+        col_en_next[write_entry] = 1'b1;
+        col_addr_next[write_entry*COL_BITS+:COL_BITS] = s_res_addr[COL_BITS-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_en_reg   <= {SPARE_ROWS{1'b0}};
+      row_addr_reg <= {(SPARE_ROWS * ROW_BITS) {1'b0}};
+      col_en_reg   <= {SPARE_COLS{1'b0}};
+      col_addr_reg <= {(SPARE_COLS * COL_BITS) {1'b0}};
+    end else begin
+      row_en_reg   <= row_en_next;
+      row_addr_reg <= row_addr_next;
+      col_en_reg   <= col_en_next;
+      col_addr_reg <= col_addr_next;
+    end
+  end
+
+  // ------------------------------------------------------------ table readout
+  // bit of the write segment at the chain output position
+  reg [LINE_BITS:0] entry_bits;
+
+  always @* begin
+    entry_bits = {(LINE_BITS + 1) {1'b0}};
+    for (read_entry = 0; read_entry < SPARE_ROWS; read_entry = read_entry + 1) begin
+      entry_bits[ROW_BITS:0] = entry_bits[ROW_BITS:0]
+          | ({row_en_reg[read_entry], row_addr_reg[read_entry*ROW_BITS+:ROW_BITS]}
+             & {(ROW_BITS + 1) {!position_col && position_entry == read_entry[2:0]}});
+    end
+    for (read_entry = 0; read_entry < SPARE_COLS; read_entry = read_entry + 1) begin
+      entry_bits[COL_BITS:0] = entry_bits[COL_BITS:0]
+          | ({col_en_reg[read_entry], col_addr_reg[read_entry*COL_BITS+:COL_BITS]}
+             & {(COL_BITS + 1) {position_col && position_entry == read_entry[2:0]}});
+    end
+    if (position_col) begin
+      table_bit = entry_bits[COL_BIT_CODE-position_bit];
+    end else begin
+      table_bit = entry_bits[ROW_BIT_CODE-position_bit];
+    end
+  end
+
+  // ------------------------------------------------------------ counts
+  reg [3:0] rows_used_reg;
+  reg [3:0] cols_used_reg;
+  reg [3:0] unfused_reg;
+  reg [SLOTS-1:0] enabled;
+  reg [SLOTS-1:0] fused_of_memory;
+
+  always @* begin
+    enabled = {col_en_reg, row_en_reg};
+    fused_of_memory = fused[memory_reg*SLOTS+:SLOTS];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rows_used_reg <= 4'd0;
+      cols_used_reg <= 4'd0;
+      unfused_reg   <= 4'd0;
+    end else begin
+      rows_used_reg <= count_ones({{SPARE_COLS{1'b0}}, row_en_reg});
+      cols_used_reg <= count_ones({{SPARE_ROWS{1'b0}}, col_en_reg});
+      unfused_reg   <= count_ones(enabled & ~fused_of_memory);
+    end
+  end
+
+  // ------------------------------------------------------------ outputs
+  assign rep_done         = command_done;
+  assign inuse_row_en     = row_en_reg;
+  assign inuse_row_addr   = row_addr_reg;
+  assign inuse_col_en     = col_en_reg;
+  assign inuse_col_addr   = col_addr_reg;
+  assign rep_rows_used    = rows_used_reg;
+  assign rep_cols_used    = cols_used_reg;
+  assign rep_unfused      = unfused_reg;
+  assign s_res_ready      = ready_reg;
+
+  assign s_ring_bit       = chain_bit;
+  assign s_ring_memory    = position_memory;
+  assign s_ring_entry_row = !position_col;
+  assign s_ring_entry     = position_entry;
+  assign s_ring_enable    = position_enable;
+  assign s_ring_last      = position_last;
+
+endmodule
