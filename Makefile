@@ -1,0 +1,70 @@
+# =============================================================================
+# Makefile : lint, elaboration and test targets
+# =============================================================================
+
+SHELL := /bin/bash
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+BUILD_DIR := build
+FILELIST  := rtl/hb_bisr.f
+
+# ---------------------------------------------------------------- builds
+SHIPPED := hb_bisr_large hb_bisr_small
+CHECKED := $(SHIPPED) hb_bisr_formal
+
+# Yosys's abc stalls on a long TMPDIR.
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test clean
+all: lint elab test
+
+# ---------------------------------------------------------------- lint
+lint:
+	@mkdir -p $(BUILD_DIR)/lint
+	@status=0; \
+	for top in $(CHECKED); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) --lint-only --quiet -Wall -Mdir $(BUILD_DIR)/lint/$$top \
+	    -f $(FILELIST) --top-module $$top || status=1; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -q -Werror -f $(FILELIST) --top $$top || status=1; \
+	done; \
+	exit $$status
+
+# ---------------------------------------------------------------- elab
+# Latches come out of read_slang as cells, not as a log line, so they are
+# found by selection.
+ELAB_PASSES := proc; flatten; opt_clean; \
+	select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	check -assert
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@status=0; \
+	for top in $(CHECKED); do \
+	  echo "elab: yosys $$top"; \
+	  log=$(BUILD_DIR)/elab/$$top.log; \
+	  $(YOSYS) -q -l $$log -p "read_slang -f $(FILELIST) --top $$top; \
+	    hierarchy -check -top $$top; $(ELAB_PASSES)" > /dev/null 2>&1 || { \
+	    grep -E '^(ERROR|Warning)' $$log | head -20; status=1; }; \
+	  if grep -qi 'latch inferred' $$log; then \
+	    echo "elab: latch inferred in $$top"; status=1; fi; \
+	done; \
+	exit $$status
+
+# ---------------------------------------------------------------- test
+# The testbench fragment owns the test target and its runner.
+ifneq ($(wildcard dv/tests.mk),)
+include dv/tests.mk
+else
+test:
+	@echo "test: dv/tests.mk is missing"
+	@exit 1
+endif
+
+# ---------------------------------------------------------------- clean
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

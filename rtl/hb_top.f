@@ -1,0 +1,4 @@
+rtl/top/hb_bisr.v
+rtl/top/hb_bisr_large.v
+rtl/top/hb_bisr_small.v
+rtl/top/hb_bisr_formal.v
