@@ -1,0 +1,330 @@
+// =============================================================================
+// hb_cmp_extract.v : failing-bit extraction, two positions per cycle
+// =============================================================================
+
+module hb_cmp_extract #(
+    parameter integer                  SPARE_COLS     = 5,
+    parameter integer                  SLOTS          = 10,
+    parameter integer                  MEMORIES       = 16,
+    parameter integer                  ROW_BITS       = 10,
+    parameter integer                  COL_BITS       = 10,
+    parameter integer                  WORD_BITS      = 128,
+    parameter integer                  MEM_BITS       = 4,
+    parameter integer                  COUNT_BITS     = 3,
+    parameter integer                  POS_BITS       = 7,
+    parameter         [MEMORIES*4-1:0] MEM_MUX_LOG2   = {MEMORIES{4'd1}},
+    parameter         [MEMORIES*8-1:0] MEM_WIDTH      = {MEMORIES{8'd128}},
+    parameter         [  MEMORIES-1:0] MEM_INTERLEAVE = {MEMORIES{1'b1}}
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           flush,
+    // words from the skid buffer
+    input  wire                           s_valid,
+    output wire                           s_ready,
+    input  wire [          WORD_BITS-1:0] s_bits,
+    input  wire [         COUNT_BITS-1:0] s_count,
+    input  wire [           ROW_BITS-1:0] s_row,
+    input  wire [                    3:0] s_mux,
+    input  wire [           MEM_BITS-1:0] s_memory,
+    input  wire                           s_last,
+    input  wire                           s_log,
+    // covered rows
+    input  wire [     SLOTS*ROW_BITS-1:0] cov_row,
+    input  wire [              SLOTS-1:0] cov_valid,
+    // extracted words
+    output wire                           m_valid,
+    input  wire                           m_ready,
+    output wire                           m_log,
+    output wire                           m_last,
+    output wire [         COUNT_BITS-1:0] m_count,
+    output wire [           ROW_BITS-1:0] m_row,
+    output wire [SPARE_COLS*POS_BITS-1:0] m_pos,
+    output wire [           COL_BITS-1:0] m_base,
+    output wire [                    2:0] m_shift,
+    output wire                           busy_next
+);
+
+  // ------------------------------------------------------------- geometry
+  localparam integer GROUP_BITS = 8;
+  localparam integer GROUP_INDEX = 3;
+  localparam integer GROUPS = (WORD_BITS + GROUP_BITS - 1) / GROUP_BITS;
+  localparam integer PAD_BITS = GROUPS * GROUP_BITS;
+  localparam integer TAKEN_BITS = COUNT_BITS + 1;
+  localparam integer PRODUCT_BITS = COL_BITS + 12;
+  localparam [TAKEN_BITS-1:0] TAKEN_STEP = 2;
+  localparam [POS_BITS-1:0] GROUP_STEP = GROUP_BITS[POS_BITS-1:0];
+  localparam [COUNT_BITS-1:0] COUNT_PAIR = 2;
+  localparam [COUNT_BITS-1:0] COUNT_SPARE = SPARE_COLS[COUNT_BITS-1:0];
+
+  integer                           g;
+  integer                           i;
+  integer                           k;
+  integer                           m;
+  integer                           step;
+  reg     [           POS_BITS-1:0] group_base;
+  reg     [           POS_BITS-1:0] position_low;
+  reg     [           POS_BITS-1:0] position_high;
+
+  // ------------------------------------------------------------- registers
+  reg                               x_valid_reg;
+  reg                               x_valid_next;
+  reg     [          WORD_BITS-1:0] x_bits_reg;
+  reg     [          WORD_BITS-1:0] x_bits_next;
+  reg     [         COUNT_BITS-1:0] x_count_reg;
+  reg     [         TAKEN_BITS-1:0] x_taken_reg;
+  reg     [         TAKEN_BITS-1:0] x_taken_next;
+  reg     [           ROW_BITS-1:0] x_row_reg;
+  reg     [                    3:0] x_mux_reg;
+  reg     [           MEM_BITS-1:0] x_memory_reg;
+  reg                               x_last_reg;
+  reg                               x_log_reg;
+
+  reg                               e_valid_reg;
+  reg                               e_valid_next;
+  reg                               e_log_reg;
+  reg                               e_last_reg;
+  reg     [         COUNT_BITS-1:0] e_count_reg;
+  reg     [           ROW_BITS-1:0] e_row_reg;
+  reg     [SPARE_COLS*POS_BITS-1:0] e_pos_reg;
+  reg     [SPARE_COLS*POS_BITS-1:0] e_pos_next;
+  reg     [           COL_BITS-1:0] e_base_reg;
+  reg     [                    2:0] e_shift_reg;
+
+  // ------------------------------------------------------------- lowest two
+  reg     [           PAD_BITS-1:0] padded;
+  reg     [           PAD_BITS-1:0] first;
+  reg     [           PAD_BITS-1:0] second;
+  // verilator lint_off UNUSEDSIGNAL
+  // Pad bits above the word are always zero and never cleared.
+  reg     [           PAD_BITS-1:0] clear;
+  // verilator lint_on UNUSEDSIGNAL
+  reg     [             GROUPS-1:0] group_any;
+  reg     [             GROUPS-1:0] group_multi;
+  reg     [             GROUPS-1:0] prefix_one;
+  reg     [             GROUPS-1:0] prefix_two;
+  reg     [             GROUPS-1:0] below_one;
+  reg     [             GROUPS-1:0] below_two;
+  reg     [ GROUPS*GROUP_INDEX-1:0] lowest;
+  reg     [ GROUPS*GROUP_INDEX-1:0] next_lowest;
+  reg                               seen_one;
+  reg                               seen_two;
+  reg     [           POS_BITS-1:0] position_first;
+  reg     [           POS_BITS-1:0] position_second;
+
+  always @* begin
+    padded = {PAD_BITS{1'b0}};
+    padded[WORD_BITS-1:0] = x_bits_reg;
+
+    // lowest two set bits per group
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      seen_one = 1'b0;
+      seen_two = 1'b0;
+      lowest[g*GROUP_INDEX+:GROUP_INDEX] = {GROUP_INDEX{1'b0}};
+      next_lowest[g*GROUP_INDEX+:GROUP_INDEX] = {GROUP_INDEX{1'b0}};
+      for (i = 0; i < GROUP_BITS; i = i + 1) begin
+        first[g*GROUP_BITS+i]  = padded[g*GROUP_BITS+i] & ~seen_one;
+        second[g*GROUP_BITS+i] = padded[g*GROUP_BITS+i] & seen_one & ~seen_two;
+        if (first[g*GROUP_BITS+i]) begin
+          lowest[g*GROUP_INDEX+:GROUP_INDEX] = lowest[g*GROUP_INDEX+:GROUP_INDEX] |
+              i[GROUP_INDEX-1:0];
+        end
+        if (second[g*GROUP_BITS+i]) begin
+          next_lowest[g*GROUP_INDEX+:GROUP_INDEX] = next_lowest[g*GROUP_INDEX+:GROUP_INDEX] |
+              i[GROUP_INDEX-1:0];
+        end
+        seen_two = seen_two | (seen_one & padded[g*GROUP_BITS+i]);
+        seen_one = seen_one | padded[g*GROUP_BITS+i];
+      end
+      group_any[g]   = seen_one;
+      group_multi[g] = seen_two;
+    end
+
+    // group prefix, saturating at two
+    prefix_one = group_any;
+    prefix_two = group_multi;
+    for (step = 1; step < GROUPS; step = step * 2) begin
+      for (g = GROUPS - 1; g >= step; g = g - 1) begin
+        prefix_two[g] = prefix_two[g] | prefix_two[g-step] | (prefix_one[g] & prefix_one[g-step]);
+        prefix_one[g] = prefix_one[g] | prefix_one[g-step];
+      end
+    end
+    below_one[0] = 1'b0;
+    below_two[0] = 1'b0;
+    for (g = 1; g < GROUPS; g = g + 1) begin
+      below_one[g] = prefix_one[g-1];
+      below_two[g] = prefix_two[g-1];
+    end
+
+    // positions and bits to clear
+    group_base      = {POS_BITS{1'b0}};
+    position_first  = {POS_BITS{1'b0}};
+    position_second = {POS_BITS{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      position_low = group_base;
+      position_low[GROUP_INDEX-1:0] = lowest[g*GROUP_INDEX+:GROUP_INDEX];
+      position_high = group_base;
+      position_high[GROUP_INDEX-1:0] = next_lowest[g*GROUP_INDEX+:GROUP_INDEX];
+      group_base = group_base + GROUP_STEP;
+      if (!below_one[g]) begin
+        clear[g*GROUP_BITS+:GROUP_BITS] = first[g*GROUP_BITS+:GROUP_BITS] |
+            second[g*GROUP_BITS+:GROUP_BITS];
+        if (group_any[g]) begin
+          position_first = position_first | position_low;
+        end
+        if (group_multi[g]) begin
+          position_second = position_second | position_high;
+        end
+      end else if (!below_two[g]) begin
+        clear[g*GROUP_BITS+:GROUP_BITS] = first[g*GROUP_BITS+:GROUP_BITS];
+        if (group_any[g]) begin
+          position_second = position_second | position_low;
+        end
+      end else begin
+        clear[g*GROUP_BITS+:GROUP_BITS] = {GROUP_BITS{1'b0}};
+      end
+    end
+  end
+
+  // ------------------------------------------------------------- covered row
+  reg covered;
+
+  always @* begin
+    covered = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      covered = covered | (cov_valid[k] & (cov_row[k*ROW_BITS+:ROW_BITS] == x_row_reg));
+    end
+    covered = covered & ~x_log_reg;
+  end
+
+  // ------------------------------------------------------------- column base
+  // The base is s*W without interleave (a shift-add on the select) and s with
+  // it, where the position is shifted left by log2 CM before the add.
+  reg [             7:0] width_select;
+  reg [             2:0] mux_log2_select;
+  reg                    interleave_select;
+  reg [PRODUCT_BITS-1:0] product;
+  reg [    COL_BITS-1:0] base;
+  reg [             2:0] shift;
+
+  always @* begin
+    width_select      = 8'd0;
+    mux_log2_select   = 3'd0;
+    interleave_select = 1'b0;
+    for (m = 0; m < MEMORIES; m = m + 1) begin
+      if (x_memory_reg == m[MEM_BITS-1:0]) begin
+        width_select      = MEM_WIDTH[8*m+:8];
+        mux_log2_select   = MEM_MUX_LOG2[4*m+:3];
+        interleave_select = MEM_INTERLEAVE[m];
+      end
+    end
+
+    product = {PRODUCT_BITS{1'b0}};
+    if (interleave_select) begin
+      product[3:0] = x_mux_reg;
+      shift = mux_log2_select;
+    end else begin
+      for (k = 0; k < 4; k = k + 1) begin
+        if (x_mux_reg[k]) begin
+          product = product + ({{(PRODUCT_BITS - 8) {1'b0}}, width_select} << k);
+        end
+      end
+      shift = 3'd0;
+    end
+    base = product[COL_BITS-1:0];
+  end
+
+  // ------------------------------------------------------------- control
+  // A word is finished in one cycle when it has at most two failing bits,
+  // more than Sc of them, is a log word or has a covered row. The last word
+  // of a phase is never dropped, so its marker reaches the collector.
+  wire [TAKEN_BITS-1:0] taken_after = x_taken_reg + TAKEN_STEP;
+  wire one_cycle = x_log_reg | covered | (x_count_reg <= COUNT_PAIR) | (x_count_reg > COUNT_SPARE);
+  wire finishing = one_cycle | (taken_after >= {1'b0, x_count_reg});
+  wire drop = x_valid_reg & covered & ~x_last_reg;
+  wire e_free = ~e_valid_reg | m_ready;
+  wire advance = x_valid_reg & ~drop & e_free;
+  wire done = drop | (advance & finishing);
+  wire load = s_valid & s_ready;
+
+  assign s_ready = ~x_valid_reg | done;
+
+  always @* begin
+    x_valid_next = x_valid_reg;
+    x_bits_next  = x_bits_reg;
+    x_taken_next = x_taken_reg;
+    if (load) begin
+      x_valid_next = 1'b1;
+      x_bits_next  = s_bits;
+      x_taken_next = {TAKEN_BITS{1'b0}};
+    end else if (done) begin
+      x_valid_next = 1'b0;
+    end else if (advance) begin
+      x_bits_next  = x_bits_reg & ~clear[WORD_BITS-1:0];
+      x_taken_next = taken_after;
+    end
+    if (flush) begin
+      x_valid_next = 1'b0;
+    end
+
+    e_valid_next = (advance & finishing) | (e_valid_reg & ~m_ready);
+    if (flush) begin
+      e_valid_next = 1'b0;
+    end
+
+    e_pos_next = e_pos_reg;
+    for (k = 0; k < SPARE_COLS; k = k + 1) begin
+      if (x_taken_reg == k[TAKEN_BITS-1:0]) begin
+        e_pos_next[k*POS_BITS+:POS_BITS] = position_first;
+      end
+      if (x_taken_reg + 1'b1 == k[TAKEN_BITS-1:0]) begin
+        e_pos_next[k*POS_BITS+:POS_BITS] = position_second;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      x_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+    end else begin
+      x_valid_reg <= x_valid_next;
+      e_valid_reg <= e_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    x_bits_reg  <= x_bits_next;
+    x_taken_reg <= x_taken_next;
+    if (load) begin
+      x_count_reg  <= s_count;
+      x_row_reg    <= s_row;
+      x_mux_reg    <= s_mux;
+      x_memory_reg <= s_memory;
+      x_last_reg   <= s_last;
+      x_log_reg    <= s_log;
+    end
+    if (advance) begin
+      e_log_reg   <= x_log_reg;
+      e_last_reg  <= x_last_reg;
+      e_count_reg <= covered ? {COUNT_BITS{1'b0}} : x_count_reg;
+      e_row_reg   <= x_row_reg;
+      e_pos_reg   <= e_pos_next;
+      e_base_reg  <= base;
+      e_shift_reg <= shift;
+    end
+  end
+
+  // ------------------------------------------------------------- outputs
+  assign m_valid   = e_valid_reg;
+  assign m_log     = e_log_reg;
+  assign m_last    = e_last_reg;
+  assign m_count   = e_count_reg;
+  assign m_row     = e_row_reg;
+  assign m_pos     = e_pos_reg;
+  assign m_base    = e_base_reg;
+  assign m_shift   = e_shift_reg;
+
+  assign busy_next = x_valid_next | e_valid_next;
+
+endmodule

@@ -1,0 +1,129 @@
+// =============================================================================
+// hb_cmp_skid.v : failing-word skid buffer and stall control
+// =============================================================================
+
+module hb_cmp_skid #(
+    parameter integer DEPTH     = 6,
+    parameter integer DATA_BITS = 150
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    // slot accounting
+    input  wire                       reserve,
+    input  wire                       claim,
+    output wire                       stall,
+    // compare side
+    input  wire                       s_valid,
+    input  wire [      DATA_BITS-1:0] s_data,
+    // extraction side
+    output wire                       m_valid,
+    output wire [      DATA_BITS-1:0] m_data,
+    input  wire                       m_ready,
+    // status
+    output wire [$clog2(DEPTH+1)-1:0] count,
+    output wire [$clog2(DEPTH+1)-1:0] reserved,
+    output wire                       busy_next
+);
+
+  localparam integer COUNTER_BITS = $clog2(DEPTH + 1);
+  localparam integer WIDE_BITS = COUNTER_BITS + 2;
+  localparam [WIDE_BITS-1:0] DEPTH_WIDE = DEPTH[WIDE_BITS-1:0];
+
+  integer                       k;
+
+  // ------------------------------------------------------------- registers
+  reg     [          DEPTH-1:0] write_ptr_reg;
+  reg     [          DEPTH-1:0] write_ptr_next;
+  reg     [          DEPTH-1:0] read_ptr_reg;
+  reg     [          DEPTH-1:0] read_ptr_next;
+  reg     [   COUNTER_BITS-1:0] count_reg;
+  reg     [   COUNTER_BITS-1:0] count_next;
+  reg     [   COUNTER_BITS-1:0] reserved_reg;
+  reg     [   COUNTER_BITS-1:0] reserved_next;
+  reg     [      WIDE_BITS-1:0] reserved_sum;
+  reg                           stall_reg;
+  reg                           stall_next;
+
+  wire    [DEPTH*DATA_BITS-1:0] entries;
+  reg     [      DATA_BITS-1:0] head;
+
+  // ------------------------------------------------------------- handshake
+  // The buffer falls through when empty, so a word goes straight from the
+  // compare register to extraction whenever extraction can take it.
+  wire                          empty = (count_reg == {COUNTER_BITS{1'b0}});
+  wire                          taken = m_valid & m_ready;
+  wire                          pop = taken & ~empty;
+  wire                          push = s_valid & ~(empty & m_ready);
+  wire                          release_slot = claim & ~s_valid;
+
+  assign m_valid = ~empty | s_valid;
+  assign m_data  = empty ? s_data : head;
+
+  // ------------------------------------------------------------- storage
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      reg [DATA_BITS-1:0] entry_reg;
+      always @(posedge clk) begin
+        if (push & write_ptr_reg[e]) begin
+          entry_reg <= s_data;
+        end
+      end
+      assign entries[e*DATA_BITS+:DATA_BITS] = entry_reg;
+    end
+  endgenerate
+
+  always @* begin
+    head = {DATA_BITS{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      head = head | ({DATA_BITS{read_ptr_reg[k]}} & entries[k*DATA_BITS+:DATA_BITS]);
+    end
+  end
+
+  // ------------------------------------------------------------- pointers
+  always @* begin
+    write_ptr_next = push ? {write_ptr_reg[DEPTH-2:0], write_ptr_reg[DEPTH-1]} : write_ptr_reg;
+    read_ptr_next = pop ? {read_ptr_reg[DEPTH-2:0], read_ptr_reg[DEPTH-1]} : read_ptr_reg;
+    count_next     = count_reg + {{(COUNTER_BITS - 1) {1'b0}}, push} -
+        {{(COUNTER_BITS - 1) {1'b0}}, pop};
+
+    // Slots held: reads claimed at transfer and still upstream, plus the
+    // words stored here. A claim ends when its word is dropped at compare or
+    // leaves for extraction.
+    reserved_sum = {2'b00, reserved_reg} + {{(WIDE_BITS - 1) {1'b0}}, reserve} -
+        {{(WIDE_BITS - 1) {1'b0}}, release_slot} - {{(WIDE_BITS - 1) {1'b0}}, taken};
+    reserved_next = reserved_sum[COUNTER_BITS-1:0];
+    stall_next = (reserved_sum >= DEPTH_WIDE);
+
+    if (flush) begin
+      write_ptr_next = {{(DEPTH - 1) {1'b0}}, 1'b1};
+      read_ptr_next  = {{(DEPTH - 1) {1'b0}}, 1'b1};
+      count_next     = {COUNTER_BITS{1'b0}};
+      reserved_next  = {COUNTER_BITS{1'b0}};
+      stall_next     = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      read_ptr_reg  <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      count_reg     <= {COUNTER_BITS{1'b0}};
+      reserved_reg  <= {COUNTER_BITS{1'b0}};
+      stall_reg     <= 1'b0;
+    end else begin
+      write_ptr_reg <= write_ptr_next;
+      read_ptr_reg  <= read_ptr_next;
+      count_reg     <= count_next;
+      reserved_reg  <= reserved_next;
+      stall_reg     <= stall_next;
+    end
+  end
+
+  assign stall     = stall_reg;
+  assign count     = count_reg;
+  assign reserved  = reserved_reg;
+  assign busy_next = (count_next != {COUNTER_BITS{1'b0}});
+
+endmodule
