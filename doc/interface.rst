@@ -196,7 +196,8 @@ high together.
 The build parameters and geometry vectors are listed in
 doc/microarchitecture.rst, section 1.1. The two shipped builds are the
 wrappers ``hb_bisr_large`` and ``hb_bisr_small``, which fix these default
-groups.
+groups. The formal build ``hb_bisr_formal`` has two memories of 8 rows, CM 2,
+W 4, two spare rows and two spare columns, with memory 0 interleaved.
 
 .. list-table:: Default group of the large build
    :header-rows: 1
@@ -436,8 +437,9 @@ follow. Bits not listed read zero and ignore writes.
      - ERROR
      - RO
      - 0
-     - the last session had an unrepairable or aborted memory, or a fuse
-       verify or full status; cleared by START
+     - the last session had an unrepairable memory, was aborted, or ended
+       with a fuse verify or full status; cleared by START (a FAILED memory
+       in test-only mode does not set it)
    * - 3
      - READY
      - RO
@@ -448,7 +450,8 @@ follow. Bits not listed read zero and ignore writes.
      - RO
      - 0
      - 0 idle, 1 capture, 2 spare test, 3 seeding, 4 array test, 5 analysis,
-       6 write, 7 fuse programming
+       6 write, 7 fuse programming (it may read 0 for a few cycles after
+       START and keeps its last value between memories)
    * - 11:8
      - MEMORY
      - RO
@@ -556,7 +559,8 @@ follow. Bits not listed read zero and ignore writes.
      - UNFUSED
      - RO
      - 0
-     - enabled entries not yet fused, after the session
+     - enabled entries not yet fused, taken after the memory's write and
+       before fuse programming
 
 .. list-table:: FAILS[m] (0x080 + 4m), LATENCY (0x020), STALLS (0x024)
    :header-rows: 1
@@ -568,7 +572,7 @@ follow. Bits not listed read zero and ignore writes.
    * - FAILS[m]
      - 23:0
      - 0
-     - failing words, saturating; cleared by START
+     - failing words in test-only mode, saturating; cleared by START
    * - LATENCY
      - 15:0
      - 0
@@ -630,13 +634,19 @@ follows.
      - no effect
    * - START and ABORT in one write
      - ABORT is ignored and START is handled as above
-   * - ABORT in the cycle the session ends
+   * - ABORT whose access phase falls in the last busy cycle
      - the session ends normally, ABORT has no effect
+   * - ABORT during a write rotation or fuse programming
+     - the write completes with its normal result, programming stops after
+       the pulse in progress, and STATUS.ERROR is set
    * - W1C clear and a new event on the same IRQ_STATUS bit in one cycle
      - the bit stays set
-   * - Write to MCODE, OPTIONS, MEM_MASK or CTRL.TEST_ONLY/FUSE_PROG while
-       BUSY
+   * - Write to MCODE, OPTIONS or MEM_MASK while BUSY
      - refused with PSLVERR, no effect
+   * - Write to CTRL while BUSY that changes TEST_ONLY or FUSE_PROG
+     - refused with PSLVERR, no effect
+   * - Write to CTRL while BUSY that keeps TEST_ONLY and FUSE_PROG
+     - accepted, so ABORT can be sent
    * - Write to FUSE_TIMING while BUSY
      - refused with PSLVERR, no effect
    * - Write to a read-only register

@@ -12,7 +12,12 @@ more than one unit uses (slot kinds, phases, result states, reasons, ring
 modes, fuse header fields).
 
 Every unit port is registered at its source unless this document says
-otherwise. Nothing crosses from a register of one unit through the logic of a
+otherwise. The exceptions are listed here.
+
+- ``s_ring_bit`` passes ``s_chain_so`` straight through, because the leaving
+  bit exists only in its shift cycle.
+- ``m_chain_shift`` and ``m_chain_update`` are gated with ``rst_n``, so that no
+  shift or strobe reaches the macros in the first cycle of a reset. Nothing crosses from a register of one unit through the logic of a
 second unit into a register of a third. A unit starts on a one-cycle
 ``*_start`` pulse and answers with a one-cycle ``*_done`` pulse. Streams are
 valid/ready: a transfer happens in a cycle where both are high, and a source
@@ -165,7 +170,7 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
    * - ``bist_last_issue``
      - out
      - 1
-     - pulse in the cycle the last array operation is transferred
+     - pulse in the cycle after the last array operation is transferred
    * - ``m_op_valid``
      - out
      - 1
@@ -256,7 +261,8 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
    * - ``s_mem_rdata``
      - in
      - MEMORIES x WORD_BITS
-     - read data, two cycles after the read
+     - read data, valid in the second cycle after the cycle in which the read
+       is on the port
    * - ``m_fw_valid``
      - out
      - 1
@@ -312,7 +318,8 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
    * - ``cmp_stall_cycle``
      - out
      - 1
-     - pulse per cycle with a valid operation held by the stall
+     - registered pulse, one cycle after each cycle with a valid operation
+       held by the stall
    * - ``log_row_fail``
      - out
      - Sr
@@ -344,6 +351,14 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
 
 hb_cmp clears the log on ``cmp_log_clear``, which hb_csr pulses before the
 spare phases of every memory.
+
+An operation transferred in cycle t is on the macro port in t+1, its data is
+taken in t+3, registered in t+4 and compared in t+5, and its fault word is
+offered in t+8 when it does not wait. The skid buffer holds six words: when the
+stall is raised, up to five reads are still in the port, macro, read and
+compare stages, and one more is transferred in that cycle. A claim counter
+raises the stall at six, so a stream of words that each need one extraction
+cycle stays at five and never stalls.
 
 2.3 hb_fc
 ---------

@@ -250,7 +250,9 @@ During the spare phases each spare keeps a log.
 - A failing crossing cell (i, j) sets cross(i, j).
 
 A cell that fails again in a later element or operation on the same line is
-not a second line.
+not a second line. When one word of a spare row fails in two columns, the
+lower column is recorded and the multi flag is set. Read bits at or above
+W(m), or at or above Sc(m) in spare-column access, are never compared.
 
 6.2 Seeding
 -----------
@@ -279,10 +281,12 @@ section 7.1.
    a. If column c is covered or in use, nothing is done. The spare row's cell
       in column c is never used.
    b. Otherwise, if row entry i is enabled, column c is allocated as a forced
-      allocation (section 7.3). With cols_left = 0 the spare is bad and in
-      use, and seeding aborts with reason BAD_IN_USE.
+      allocation (section 7.2). With cols_left = 0 the spare is bad and in
+      use, and seeding aborts with reason BAD_IN_USE. With no EMPTY slot
+      seeding aborts with reason EXHAUSTED.
    c. Otherwise, if a WEAK_R slot holds column c, column c is allocated. With
-      cols_left = 0 the spare becomes a NONE_R slot instead.
+      cols_left = 0 the spare becomes a NONE_R slot instead, and with no EMPTY
+      slot for that NONE_R slot seeding aborts with reason OVERFLOW.
    d. Otherwise a WEAK_R slot is created with the spare's index in its row
       field and column c in its column field. With no EMPTY slot seeding
       aborts with reason OVERFLOW.
@@ -394,11 +398,13 @@ lies at (row of slot i, spill column). The fault of a column spill of slot j
 lies at (spill row, column of slot j).
 
 An allocation is forced or early. A forced allocation aborts the collection
-when its kind is exhausted (rows_left = 0 for a row, reason EXHAUSTED), when
-the line is in use (reason IN_USE), or when it needs an EMPTY slot and none is
-left (reason EXHAUSTED). An early allocation is one made by rules 6 and 7
-below. It falls back to the other line of the fault when its own kind is
-exhausted, and that fallback is then forced.
+when its kind is exhausted (rows_left = 0 for a row, reason EXHAUSTED), else
+when the line is in use (reason IN_USE), else when it needs an EMPTY slot and
+none is left (reason EXHAUSTED). The checks are made in that order. An early
+allocation is one made by rules 6 and 7 below. It falls back to the other line
+of the fault when its own kind is exhausted, and that fallback is then forced.
+An early allocation that has spares of its kind left but needs an EMPTY slot
+when none is left aborts with reason EXHAUSTED.
 
 7.3 Fault words
 ---------------

@@ -191,7 +191,7 @@ module hb_bist_checker #(
 
   a_last_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bist_last_issue == (transfer && m_op_last && m_op_phase == PHASE_ARRAY));
+      bist_last_issue == $past(transfer && m_op_last && m_op_phase == PHASE_ARRAY));
 
   a_session_fields :
   assert property (@(posedge clk) disable iff (!rst_n) m_op_valid |->

@@ -488,6 +488,18 @@ module hb_bist #(
     end
   end
 
+  // ------------------------------------------------------------ last transfer
+  // Registered one cycle late so that the stall does not run on into hb_csr.
+  reg last_issue_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_issue_reg <= 1'b0;
+    end else begin
+      last_issue_reg <= valid_reg & last_reg & ~m_op_stall & (phase_reg == PHASE_ARRAY);
+    end
+  end
+
   // ------------------------------------------------------------------- outputs
   assign bist_done       = done_reg;
   assign m_op_valid      = valid_reg;
@@ -502,8 +514,6 @@ module hb_bist #(
   assign m_op_memory     = memory_reg;
   assign m_op_last       = last_reg;
 
-  // The transfer is known only from this cycle's stall, so the pulse is a
-  // gate on registers rather than a register of its own.
-  assign bist_last_issue = valid_reg & last_reg & ~m_op_stall & (phase_reg == PHASE_ARRAY);
+  assign bist_last_issue = last_issue_reg;
 
 endmodule
