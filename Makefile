@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test synth clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -64,6 +64,12 @@ test:
 	@echo "test: dv/tests.mk is missing"
 	@exit 1
 endif
+
+# ---------------------------------------------------------------- synth
+# OpenROAD flow synthesis of the large build, slow-corner timing before
+# placement, cells per unit and the collector storage check.
+synth:
+	@syn/run_synth.sh
 
 # ---------------------------------------------------------------- clean
 clean:
