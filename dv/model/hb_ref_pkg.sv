@@ -1643,10 +1643,16 @@ package hb_ref_pkg;
       return bnb;
     endfunction
 
-    // Unrepairable by the solver must never come back repaired.
+    // Unrepairable by the solver must never come back repaired. The solver
+    // is exact only when no spare failed its own test, so the check is made
+    // only then.
     function void check_against(hb_ref_memory mem, hb_ref_bnb bnb);
-      if (!bnb.complete) return;
-      if (!bnb.repairable)
+      for (int i = 0; i < mem.sr_m; i++) if (mem.log.row_fail[i]) return;
+      for (int j = 0; j < mem.sc_m; j++) if (mem.log.col_fail[j]) return;
+      void'(bnb.find_repair());
+      check(bnb.complete, $sformatf("memory %0d: solver finished within its node limit",
+                                    mem.memory));
+      if (bnb.complete && !bnb.repairable)
         check(mem.state == RES_UNREPAIRABLE, $sformatf(
               "memory %0d: %s but the solver finds no repair", mem.memory, state_name(mem.state)));
     endfunction
