@@ -37,7 +37,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - Each spare logs its first failing line and a multi flag. A spare that
        failed on one line is kept, and the line is allocated or a WEAK slot is
        seeded (specification 6).
-     - Not yet covered
+     - Top-level test crossing_lines, both builds
    * - 3
      - A repair made in a session without fuse programming is seen as in use
        by a later programming session, which adds nothing for it, so the
@@ -128,7 +128,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - The crossing of a repaired row and a repaired column is served by the
        crossing cell of the two spares, and the crossing cells are tested in
        the spare-column phase (specification 2.2, 3.3, 6.2).
-     - Not yet covered
+     - Top-level tests crossing_spare and crossing_cell, both builds
    * - 15
      - A committed block ends with an address of zeros. A new block starting
        just past the last programmed one bit overwrites those zeros, passes
@@ -136,7 +136,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - High
      - New data starts at the largest of the end of every valid header and
        one past the last programmed bit (specification 10.3).
-     - Not yet covered
+     - Top-level test fuse_append, both builds
    * - 16
      - An unused spare row with one bad cell in column 7 takes the only spare
        column, so a bad array column 9 makes the memory unrepairable. In the
@@ -145,7 +145,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - A line already covered or in use is not seeded again, and an unused
        spare that failed on one line becomes a WEAK slot whose assignment is
        left to the search (specification 6.2).
-     - Not yet covered
+     - Top-level test weak_spare, both builds
    * - 17
      - An abort during the write rotation leaves an enabled entry in the
        chain for a memory reported as aborted.
@@ -153,11 +153,11 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - The start of a write rotation is the commit point. It completes, the
        strobe is pulsed and the memory's normal result is reported before the
        abort is honoured (specification 11).
-     - Not yet covered
+     - Top-level tests abort_write and abort_write_start, both builds
    * - 18
      - Two uncovered spills that lie on one column are counted as two lines,
        so a repairable memory with one free spare is rejected.
      - Medium
      - Not fixed. The analyzer counts uncovered spills, as the architecture
        gives it. The loss is measured against the optimal solver.
-     - Not yet covered
+     - Top-level test spill_count, both builds (the design and the model agree on the loss; the optimal solver repairs the pattern)

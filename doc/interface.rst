@@ -636,7 +636,7 @@ follows.
      - ABORT is ignored and START is handled as above
    * - ABORT whose access phase falls in the last busy cycle
      - the session ends normally, ABORT has no effect
-   * - ABORT during a write rotation or fuse programming
+   * - ABORT during the write step (PHASE 6) or fuse programming
      - the write completes with its normal result, programming stops after
        the pulse in progress, and STATUS.ERROR is set
    * - W1C clear and a new event on the same IRQ_STATUS bit in one cycle

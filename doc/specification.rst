@@ -684,9 +684,10 @@ no effect.
   operations and words in flight.
 - Seeding and analysis stop.
 - A capture rotation completes so that the ring stays aligned.
-- A write rotation is the commit point of a memory. Once started it completes,
-  the update strobe is pulsed and the memory's normal result is reported. The
-  abort is then honoured before the next memory.
+- The write step is the commit point of a memory. Once it has started
+  (STATUS.PHASE reads 6) it completes, the update strobe is pulsed and the
+  memory's normal result is reported. The abort is then honoured before the
+  next memory.
 - Fuse programming: the pulse in progress completes and the block is left
   uncommitted (status ABORTED). A rotation in progress completes.
 
