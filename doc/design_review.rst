@@ -28,7 +28,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - High
      - The must-repair test counts only failing bits in uncovered columns, and
        words with n <= Sc carry all their columns (specification 7.3).
-     - Not yet covered
+     - Top-level tests same_cell_every_element and two_column_short, both builds
    * - 2
      - An open word line and an open bit line cross the spares. Every spare
        row fails in the bad column and every spare column in the bad row, all
@@ -54,7 +54,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - High
      - Early allocations fall back to the other line when their kind is
        exhausted, and only forced allocations abort (specification 7.2).
-     - Not yet covered
+     - Top-level tests no_row_spares and all_rows_used, both builds
    * - 5
      - A fused spare column fails only through a coupling fault in the array
        phase. Its faults are collected, the same column gets a second spare,
@@ -86,7 +86,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - High
      - No setup pass in the search, covered rows skip extraction, and the
        budget keeps 11 cycles for trailing words (specification 8.4).
-     - Not yet covered
+     - Top-level test latency_worst, both builds (279 of 284 cycles large, 40 of 52 small, worst variant)
    * - 9
      - The reload rotates once per block, so its cycle count depends on the
        number of blocks and on the fuse read time.
