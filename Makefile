@@ -56,14 +56,16 @@ elab:
 	exit $$status
 
 # ---------------------------------------------------------------- test
-# The testbench fragment owns the test target and its runner.
-ifneq ($(wildcard dv/tests.mk),)
+# Top-level tests (dv/tests.mk) and the collector and analyzer unit bench
+# (dv/unit.mk). Both always run, and each prints its own count line.
 include dv/tests.mk
-else
+include dv/unit.mk
+
 test:
-	@echo "test: dv/tests.mk is missing"
-	@exit 1
-endif
+	@status=0; \
+	$(MAKE) --no-print-directory tb-test || status=1; \
+	$(MAKE) --no-print-directory unit-test || status=1; \
+	exit $$status
 
 # ---------------------------------------------------------------- synth
 # OpenROAD flow synthesis of the large build, slow-corner timing before

@@ -74,12 +74,12 @@ build/tb_large/ref/Vref_selftest: $(TB_MODEL) dv/tests/ref_selftest.sv
 	$(TB_VERILATOR) $(TB_FLAGS) --top-module ref_selftest -Mdir build/tb_large/ref \
 	    $(TB_MODEL) dv/tests/ref_selftest.sv
 
-.PHONY: test tb-build tb-list
+.PHONY: tb-test tb-build tb-list
 tb-build: build/tb_large/Vtb_large build/tb_small/Vtb_small build/tb_large/ref/Vref_selftest
 
 # A failed build still runs the script, which reports every missing binary
 # as a failed test.
-test:
+tb-test:
 	-$(MAKE) --no-print-directory tb-build
 	scripts/run_tests.sh $(HB_TESTS)
 

@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_unit.sh : run the hb_fc and hb_ra unit tests on both builds
+# =============================================================================
+# Arguments are test:seed:patterns runs, test being compare or rate/<spread>.
+
+set -u
+cd "$(dirname "$0")/.."
+
+jobs=${UNIT_RUN_JOBS:-$(nproc)}
+start=$(date +%s)
+
+commands=()
+labels=()
+logs=()
+for build in large small; do
+  mkdir -p build/unit_${build}/logs
+  for run in "$@"; do
+    IFS=: read -r test seed patterns <<< "$run"
+    args="+TEST=${test%%/*} +SEED=${seed} +PATTERNS=${patterns}"
+    [ "${test#*/}" != "$test" ] && args="$args +DIST=${test#*/}"
+    log=build/unit_${build}/logs/${test//\//_}_${seed}.log
+    labels+=("${build}/${test} seed=${seed}")
+    logs+=("$log")
+    commands+=("begin=\$(date +%s%N); build/unit_${build}/Vtb_fc_ra ${args} +verilator+seed+${seed} +verilator+rand+reset+2 > ${log} 2>&1; echo \$? > ${log}.rc; echo \$(( (\$(date +%s%N) - begin) / 1000000 )) > ${log}.time")
+  done
+done
+
+for log in "${logs[@]}"; do rm -f "$log" "$log.rc" "$log.time"; done
+printf '%s\0' "${commands[@]}" | xargs -0 -P "$jobs" -I{} bash -c '{}'
+
+# ----------------------------------------------------------------- verdicts
+passed=0
+failed=0
+for k in "${!labels[@]}"; do
+  log=${logs[$k]}
+  rc=$(cat "$log.rc" 2>/dev/null || echo 127)
+  ms=$(cat "$log.time" 2>/dev/null || echo 0)
+  seconds="$((ms / 1000)).$((ms % 1000 / 100))"
+  if [ "$rc" = 0 ] && grep -q '^PASS ' "$log" && ! grep -q '^FAIL' "$log"; then
+    echo "PASS ${labels[$k]} (${seconds} s)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL ${labels[$k]} (${seconds} s, log $log)"
+    failed=$((failed + 1))
+  fi
+done
+
+# ---------------------------------------------------------------- rate table
+rates=$(grep -h '^RATE ' "${logs[@]}" 2>/dev/null)
+if [ -n "$rates" ]; then
+  printf '%-24s %9s %9s %7s\n' "Build and distribution" Patterns Repaired Rate
+  sed -E 's#^RATE ([a-z]+)/rate/([a-z]+) seed=([0-9]+): patterns ([0-9]+) repaired ([0-9]+) rate ([0-9.]+).*#\1 \2 \4 \5 \6#' \
+    <<< "$rates" | while read -r build spread total repaired rate; do
+    printf '%-24s %9s %9s %7s\n' "$build $spread" "$total" "$repaired" "$rate"
+  done
+fi
+echo "unit tests took $(( $(date +%s) - start )) s"
+echo "${passed} passed, ${failed} failed"
+[ "$failed" = 0 ]
