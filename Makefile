@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test synth clean
+.PHONY: all lint elab test mutants synth clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -66,6 +66,12 @@ test:
 	$(MAKE) --no-print-directory tb-test || status=1; \
 	$(MAKE) --no-print-directory unit-test || status=1; \
 	exit $$status
+
+# ---------------------------------------------------------------- mutants
+# Deliberate one-line faults from dv/mutants.tsv, each built and run on a copy
+# under build/mutants.
+mutants:
+	@scripts/mutants.py run
 
 # ---------------------------------------------------------------- synth
 # OpenROAD flow synthesis of the large build, slow-corner timing before
