@@ -88,8 +88,11 @@ The register port is an APB4 slave with 32-bit data and a 12-bit address.
      - 1
      - error response
 
-A write with PSTRB other than 4'b1111 is refused with PSLVERR and has no
-effect. PPROT is ignored. An access to an address not listed in section 3 is
+A write takes effect at the clock edge that ends its setup phase, and a read
+returns the register values of its setup phase, so the response of the access
+phase leaves registers. A write whose access phase is cut by a reset has
+already taken effect and is then cleared by the reset. A write with PSTRB
+other than 4'b1111 is refused with PSLVERR and has no effect. PPROT is ignored. An access to an address not listed in section 3 is
 refused with PSLVERR, and a refused read returns zero.
 
 1.3 Memory port
@@ -639,7 +642,8 @@ follows.
    * - ABORT during the write step (PHASE 6) or fuse programming
      - the write completes with its normal result, programming stops after
        the pulse in progress, and STATUS.ERROR is set
-   * - W1C clear and a new event on the same IRQ_STATUS bit in one cycle
+   * - W1C clear whose setup phase is the cycle of a new event on the same
+       IRQ_STATUS bit
      - the bit stays set
    * - Write to MCODE, OPTIONS or MEM_MASK while BUSY
      - refused with PSLVERR, no effect

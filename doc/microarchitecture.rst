@@ -508,7 +508,9 @@ next seed start.
 
 The outputs after ``ra_done`` stay valid until the next ``ra_start``. The
 stream is offered from ``ra_done`` on and is taken by hb_rep during a write
-command.
+command. A result that no write takes (the memory was aborted) is withdrawn at
+the next ``ra_start``, which is the one exception to the stream rule of
+section 1.
 
 2.5 hb_rep
 ----------

@@ -74,13 +74,16 @@ module hb_csr_checker #(
       (block == 6'h03) || (block > 6'h04);
 
   // ------------------------------------------------------------ APB
-  // Ready is a registered copy of the reset: low in the first cycle after
-  // reset, high from the second, so every access outside reset has no wait.
+  // Ready is low in every reset cycle and in the first cycle after reset,
+  // and high from the second, so every access outside reset has no wait.
+  a_pready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
   a_pready_low :
   assert property (@(posedge clk) !rst_n |=> !s_apb_pready);
 
   a_pready_high :
-  assert property (@(posedge clk) rst_n |=> s_apb_pready);
+  assert property (@(posedge clk) rst_n |=> s_apb_pready || !rst_n);
 
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -198,9 +198,11 @@ module hb_rep_checker #(
   a_ready_in_intake :
   assert property (@(posedge clk) disable iff (!rst_n) s_res_ready |-> intake_q);
 
+  // The analyzer withdraws a result that no write took at its next start, so
+  // the beat is held only while a write takes lines.
   a_line_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_res_valid && !s_res_ready |=> s_res_valid && $stable(
+      intake_q && s_res_valid && !s_res_ready |=> s_res_valid && $stable(
       s_res_row
   ) && $stable(
       s_res_addr

@@ -385,7 +385,9 @@ module hb_csr_regs #(
 
   // ------------------------------------------------------------ outputs
   assign s_apb_prdata      = prdata_reg;
-  assign s_apb_pready      = pready_reg;
+  // Gated with the reset so that no transfer completes in the first reset
+  // cycle, while the registered copy still holds its old value.
+  assign s_apb_pready      = pready_reg & rst_n;
   assign s_apb_pslverr     = pslverr_reg;
   assign irq               = irq_reg;
   assign session_start     = start_reg;

@@ -702,7 +702,9 @@ module hb_fuse #(
         if (abort_reg) begin
           result_next = FST_ABORTED;
           state_next  = ST_FINISH;
-        end else if (pulse_ready) begin
+        end else if (pulse_ready && !read_busy) begin
+          // a verify prefetch can still be reading here, and the array
+          // never takes a read and a pulse together
           pulse_want = 1'b1;
           state_next = ST_COMMIT_WAIT;
         end
