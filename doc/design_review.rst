@@ -46,7 +46,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - hb_rep keeps a fused bit per entry, set at reload and at commit, and
        programming writes every enabled entry that is not fused
        (specification 9.2, 10.3).
-     - Not yet covered
+     - Top-level test program_later, both builds
    * - 4
      - A memory with no row spares sees three faults in one row. The spill
        collision allocates the row with rows_left = 0 and aborts, although
@@ -63,7 +63,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - FUSED slots keep the in-use line, a fault on an in-use line is covered
        by the other kind, and allocating an in-use line aborts (specification
        7.3 rule 2).
-     - Not yet covered
+     - Top-level tests spare_rows_cols and fault_models, both builds
    * - 6
      - An abort during header programming leaves a damaged header, the reload
        stops there, and every later block is lost or overwritten.
@@ -71,7 +71,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - Headers sit in a fixed directory with offset, length and a Berger code,
        and a damaged or uncommitted header loses only its own block
        (specification 10.1).
-     - Not yet covered
+     - Top-level test fuse_abort_reset, both builds
    * - 7
      - START in the first cycle after reset begins a session while the reload
        is still rotating the chain, a fused spare looks free, and the OR of
@@ -79,7 +79,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - High
      - START is refused and ABORT has no effect until the reload has finished
        (specification 12).
-     - Not yet covered
+     - Top-level tests reset_phases and meetings, both builds
    * - 8
      - The last reads of a memory are five-bit failing words, each taking
        three collector cycles, so an unrepairable search ends past 284 cycles.
@@ -93,7 +93,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - Medium
      - One rotation per header slot and a fixed read time with prefetch at
        reload (specification 10.4).
-     - Not yet covered
+     - Top-level test reload_cycles, both builds
    * - 10
      - Finding the second failing bit of 128 and adding s x W for a 72-bit
        word does not fit one 2.22 ns stage.

@@ -353,7 +353,11 @@ The register map is listed below. Offsets are byte offsets. The C header
      - RW
      - march element e, e = 0 to 15
 
-RESULT and FAILS exist for m below MEMORIES. The fields of each register
+RESULT and FAILS exist for m below MEMORIES. START returns every RESULT to
+NOT_RUN, including those of memories that are not enabled. HEADERS and
+BITS_USED of FUSE_STATUS come from the last directory read: the one at the
+start of fuse programming, or the reload's, which takes BITS_USED from the
+ends of the valid headers. The fields of each register
 follow. Bits not listed read zero and ignore writes.
 
 .. list-table:: CTRL (0x000)

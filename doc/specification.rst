@@ -672,7 +672,10 @@ the read register holds, and each rotation starts after a two-word prefetch, so
 the stream never starves. The last rotation sets the fused bits, the update
 strobe is pulsed, and ``ready`` is asserted. The reload takes the same number
 of cycles whatever the fuse contents: empty, one block, all headers used, a
-damaged header or an uncommitted block.
+damaged header or an uncommitted block. From the first cycle with ``rst_n``
+high to the first cycle with ``ready`` high it takes FUSE_BLOCKS x (L + 92)
+cycles, where L is the sum of the segment lengths: 6,264 cycles for the large
+default group and 1,088 for the small one.
 
 11. Abort
 =========
@@ -689,7 +692,13 @@ no effect.
   memory's normal result is reported. The abort is then honoured before the
   next memory.
 - Fuse programming: the pulse in progress completes and the block is left
-  uncommitted (status ABORTED). A rotation in progress completes.
+  uncommitted (status ABORTED). A rotation in progress completes. hb_fuse
+  sees the abort up to four cycles after the ABORT write takes effect, and a
+  pulse started before then counts as in progress. Once the commit pulse has
+  started the block is committed, and the session reports COMMITTED with
+  STATUS.ERROR set.
+- An abort before fuse programming has started ends the session, and nothing
+  is programmed.
 
 The memory in progress is reported ABORTED and no repair is written for it.
 The memories after it keep the result NOT_RUN. The session ends with DONE and
