@@ -195,12 +195,8 @@ class hb_test_meetings extends hb_test_periphery;
     last_cycle_abort(idle_edge);
 
     // --------------------------------- W1C and a new event in one cycle
-    // The DONE bit of the previous session is still set. A W1C in the
-    // cycle whose edge sets the bit again must leave it set.
-    env.write_reg(REG_IRQ_STATUS, 32'hF);
-    find_edge(SCENE_SESSION, REG_IRQ_STATUS, IRQ_DONE, 1'b1, done_edge);
+    find_edge(SCENE_SESSION, REG_STATUS, STATUS_DONE, 1'b1, done_edge);
     sweep_clear(SCENE_SESSION, IRQ_DONE, done_edge);
-    find_edge(SCENE_RELOAD, REG_IRQ_STATUS, IRQ_READY, 1'b1, ready_edge);
     sweep_clear(SCENE_RELOAD, IRQ_READY, ready_edge);
 
     // The design still repairs normally afterwards.
@@ -275,57 +271,56 @@ class hb_test_meetings extends hb_test_periphery;
   endtask
 
   // ---------------------------------------------- ABORT at the last cycle
-  // first_idle is the first offset at which a read shows BUSY clear. A read
-  // lags its register by zero or one cycle, so the last busy cycle is one or
-  // two cycles earlier. ABORT from one cycle earlier on must leave a normal
-  // end. Earlier offsets are only reported.
+  // first_idle is the first offset whose read shows BUSY clear. A read
+  // returns the values of its setup phase, so the last busy cycle is
+  // first_idle - 2. An ABORT whose access phase falls in it or later leaves a
+  // normal end, and one a cycle earlier aborts the session.
   task last_cycle_abort(longint first_idle);
-    for (longint offset = first_idle - 3; offset <= first_idle + 1; offset++) begin
+    longint last_busy = first_idle - 2;
+    for (longint offset = last_busy - 1; offset <= first_idle + 1; offset++) begin
       bit [31:0] data;
       bit [31:0] status;
       bit [31:0] irq;
+      bit        aborted = offset < last_busy;
+      string     when = $sformatf("ABORT at offset %0d, last busy cycle %0d", offset, last_busy);
       env.write_reg(REG_IRQ_STATUS, 32'hF);
       probe(SCENE_SESSION, offset, 1'b1, REG_CTRL, CTRL_ABORT, data, status);
       env.read_reg(REG_IRQ_STATUS, irq);
-      sb_note($sformatf("ABORT at offset %0d, first idle read %0d: STATUS 0x%03h IRQ_STATUS 0x%0h",
-                        offset, first_idle, status, irq));
-      if (offset < first_idle - 1) continue;
-      void'(env.sb.check(!status[2], $sformatf(
-                         "no ERROR after ABORT at offset %0d, first idle read %0d", offset,
-                         first_idle)));
-      void'(env.sb.compare(irq & (IRQ_DONE | IRQ_ERROR), IRQ_DONE,
-                           $sformatf("IRQ_STATUS after ABORT at offset %0d", offset)));
+      sb_note($sformatf("%s: STATUS 0x%03h IRQ_STATUS 0x%0h", when, status, irq));
+      void'(env.sb.compare(status[2], aborted, {"STATUS.ERROR after ", when}));
+      void'(env.sb.compare(irq & (IRQ_DONE | IRQ_ERROR),
+                           aborted ? IRQ_DONE | IRQ_ERROR : IRQ_DONE, {"IRQ_STATUS after ", when}));
     end
   endtask
 
   // ------------------------------------------------------ W1C sweep
-  // first_set is the first offset at which a read shows the bit set. With a
-  // read lag of zero or one cycle and a write that acts at the end of its
-  // access phase, the setting edge ends cycle first_set - 1 or - 2. A clear
-  // two or more cycles before first_set meets or precedes the event and
-  // leaves the bit set, and a clear from first_set on comes after it.
-  task sweep_clear(int scene, bit [31:0] bit_mask, longint first_set);
-    for (longint offset = first_set - 3; offset <= first_set + 2; offset++) begin
+  // event_read is the first offset whose STATUS read shows the event, so the
+  // event is taken to happen in cycle event_read - 1. A W1C at offset
+  // event_read has its setup phase in that cycle and must leave the bit set.
+  // Earlier clears act before the event, which sets the bit again, and later
+  // ones clear it.
+  task sweep_clear(int scene, bit [31:0] bit_mask, longint event_read);
+    for (longint offset = event_read - 3; offset <= event_read + 2; offset++) begin
       bit [31:0] data;
       bit [31:0] status;
       bit [31:0] irq;
-      // the bit is set from the previous scene
-      env.expect_reg(REG_IRQ_STATUS, bit_mask, bit_mask);
-      probe(scene, offset, 1'b1, REG_IRQ_STATUS, bit_mask, data, status);
+      longint    origin;
+      string     when = $sformatf("W1C of 0x%0h at offset %0d, event in cycle %0d", bit_mask,
+                                  offset, event_read - 1);
+
+      // the bit is set by a previous scene
       env.read_reg(REG_IRQ_STATUS, irq);
-      sb_note($sformatf("W1C of 0x%0h at offset %0d, first read set at %0d: bit %0d", bit_mask,
-                        offset,
-                        first_set, (irq & bit_mask) != 0));
-      if (offset != first_set - 1)
-        void'(env.sb.compare(irq & bit_mask, offset < first_set ? bit_mask : 32'h0, $sformatf(
-                             "IRQ_STATUS bit 0x%0h after W1C at offset %0d, first read set at %0d",
-                             bit_mask, offset, first_set)));
-      // set again for the next pass
       if ((irq & bit_mask) == 0) begin
-        longint origin;
         begin_scene(scene, origin);
         end_scene(scene, status);
       end
+      env.expect_reg(REG_IRQ_STATUS, bit_mask, bit_mask);
+
+      probe(scene, offset, 1'b1, REG_IRQ_STATUS, bit_mask, data, status);
+      env.read_reg(REG_IRQ_STATUS, irq);
+      sb_note($sformatf("%s: bit %0d", when, (irq & bit_mask) != 0));
+      void'(env.sb.compare(irq & bit_mask, offset <= event_read ? bit_mask : 32'h0,
+                           {"IRQ_STATUS after ", when}));
     end
   endtask
 endclass

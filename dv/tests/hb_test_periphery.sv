@@ -169,20 +169,34 @@ virtual class hb_test_periphery extends hb_test_base;
   // Back-to-back STATUS reads until PHASE is phase for memory (any memory
   // when negative), then at once a CTRL write of control with ABORT.
   // With a delay, STATUS is read again after it and the ABORT is sent only
-  // if the phase still holds.
+  // if the phase still holds. The setup cycles of the first and the last
+  // read that showed the phase and the access cycle of the ABORT are kept.
+  longint phase_seen;
+  longint phase_held;
+  longint abort_access;
+
   task poll_abort(int phase, int memory, bit [31:0] control, output bit found,
                   output bit [31:0] status, input int delay = 0);
     bit [31:0] unused;
     bit        error;
     found = 0;
+    phase_seen   = -1;
+    phase_held   = -1;
+    abort_access = -1;
     for (int k = 0; k < env.wait_limit / 2; k++) begin
+      longint setup = env.vif.cycle;
       access_now(1'b0, REG_STATUS, 32'h0, status, error);
       if (status[6:4] == 3'(phase) && (memory < 0 || status[11:8] == 4'(memory))) begin
+        phase_seen = setup;
+        phase_held = setup;
         if (delay > 0) begin
           env.cycles(delay);
-          #1 access_now(1'b0, REG_STATUS, 32'h0, status, error);
+          #1;
+          phase_held = env.vif.cycle;
+          access_now(1'b0, REG_STATUS, 32'h0, status, error);
           if (status[6:4] != 3'(phase) || (memory >= 0 && status[11:8] != 4'(memory))) return;
         end
+        abort_access = env.vif.cycle + 1;
         access_now(1'b1, REG_CTRL, control | CTRL_ABORT, unused, error);
         void'(env.sb.compare(error, 0, "PSLVERR of ABORT"));
         access_now(1'b0, REG_STATUS, 32'h0, unused, error);
