@@ -352,13 +352,18 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
 hb_cmp clears the log on ``cmp_log_clear``, which hb_csr pulses before the
 spare phases of every memory.
 
-An operation transferred in cycle t is on the macro port in t+1, its data is
-taken in t+3, registered in t+4 and compared in t+5, and its fault word is
-offered in t+8 when it does not wait. The skid buffer holds six words: when the
-stall is raised, up to five reads are still in the port, macro, read and
-compare stages, and one more is transferred in that cycle. A claim counter
-raises the stall at six, so a stream of words that each need one extraction
-cycle stays at five and never stalls.
+An operation transferred in cycle t is on the macro port in t+1, and its data
+is taken in t+3 and registered in t+4. The difference is formed from the read
+register in t+4 and goes straight into the skid buffer, or to extraction when
+the buffer is empty, and the fault word is offered in t+7 when it does not
+wait. The skid buffer holds five words, because when the stall is raised up to
+four reads are still in the port, macro and read stages, and one more is
+transferred in that cycle. A claim counter raises the stall at five, so a
+stream of words that each need one extraction cycle stays at four and never
+stalls. The failing-bit count is formed as a word enters extraction. The
+buffer keeps neither the memory nor the phase of a word. hb_csr starts a phase
+only while ``cmp_idle`` is high, so every word in flight belongs to one memory
+and one phase.
 
 2.3 hb_fc
 ---------

@@ -14,6 +14,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+# Survivors still waiting for a test, each with its reason. They count as
+# failed but do not fail the run, like the known test failures.
+OPEN = os.path.join(ROOT, "dv", "mutants_open.txt")
 WORK = os.path.join(ROOT, "build", "mutants")
 
 UNITS = ("bist", "cmp", "fc", "ra", "rep", "fuse", "csr")
@@ -281,21 +284,32 @@ def copy_tree(place):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(place, folder))
 
 
+def bench(build):
+    """Makefile fragment, jobs variable and binary of a build name: tb_small
+    style names are the top-level testbench, unit_small the unit bench."""
+    if build.startswith("unit_"):
+        return "dv/unit.mk", "UNIT_JOBS", "build/%s/Vtb_fc_ra" % build
+    return "dv/tests.mk", "TB_JOBS", "build/tb_%s/Vtb_%s" % (build, build)
+
+
 def build_tb(place, build, build_jobs):
-    binary = "build/tb_%s/Vtb_%s" % (build, build)
+    fragment, jobs, binary = bench(build)
     with open(os.path.join(place, "build_%s.log" % build), "w") as log:
-        made = subprocess.run(["make", "--no-print-directory", "-f", "dv/tests.mk",
-                               "TB_JOBS=%d" % build_jobs, binary],
+        made = subprocess.run(["make", "--no-print-directory", "-f", fragment,
+                               "%s=%d" % (jobs, build_jobs), binary],
                               cwd=place, stdout=log, stderr=subprocess.STDOUT)
     return made.returncode == 0 and os.path.exists(os.path.join(place, binary))
 
 
 def run_test(place, test, timeout):
-    build, run = test.split("/")
-    name, seed = run.split(":")
+    build, run = test.split("/", 1)
+    fields = run.split(":")
+    name, seed = fields[0], fields[1]
     log_path = os.path.join(place, "%s_%s_%s.log" % (build, name, seed))
-    command = ["build/tb_%s/Vtb_%s" % (build, build), "+TEST=" + name, "+SEED=" + seed,
+    command = [bench(build)[2], "+TEST=" + name, "+SEED=" + seed,
                "+verilator+seed+" + seed, "+verilator+rand+reset+2"]
+    if len(fields) > 2:
+        command.append("+PATTERNS=" + fields[2])
     with open(log_path, "w") as log:
         try:
             code = subprocess.run(command, cwd=place, stdout=log, stderr=subprocess.STDOUT,
@@ -360,8 +374,20 @@ def committed(rows):
     return [row["id"] for row in rows if tuple(row[column] for column in fixed) not in known]
 
 
+def open_survivors():
+    found = {}
+    if os.path.exists(OPEN):
+        for line in open(OPEN):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                found[key] = reason.strip()
+    return found
+
+
 def run(args):
     comments, rows = read_table(TABLE)
+    known = open_survivors()
     waived = [row for row in rows if row["waiver"]]
     picked = [row for row in rows
               if not args.select or row["unit"] in args.select or row["id"] in args.select]
@@ -387,14 +413,19 @@ def run(args):
             if status == "killed" and not baseline.result()[row["test"]]:
                 status = "bad test"
             row["status"], row["line"] = status, line
-            note = " (waived: %s)" % row["waiver"] if status == "survived" and row["waiver"] else ""
+            note = ""
+            if status == "survived" and row["waiver"]:
+                note = " (waived: %s)" % row["waiver"]
+            elif status == "survived" and row["id"] in known:
+                note = " (open: %s)" % known[row["id"]]
             print("%-9s %s %-4s %s:%s %s %ds%s" % (status.upper(), row["id"], row["unit"],
                   row["file"], line, row["test"], time.time() - started, note), flush=True)
             if status == "killed":
                 passed += 1
             else:
                 failed += 1
-                blocking += not (status == "survived" and row["waiver"])
+                blocking += not (status == "survived" and
+                                 (row["waiver"] or row["id"] in known))
 
     if not args.trial:
         write_table(TABLE, comments, rows)

@@ -5,9 +5,10 @@
 module hb_cmp_checker #(
     parameter int SPARE_COLS = 5,
     parameter int MEMORIES   = 16,
+    parameter int MEM_BITS   = 4,
     parameter int ROW_BITS   = 10,
     parameter int COL_BITS   = 10,
-    parameter int SKID_DEPTH = 6
+    parameter int SKID_DEPTH = 5
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -17,6 +18,7 @@ module hb_cmp_checker #(
     input logic                            s_op_spare_row,
     input logic                            s_op_spare_col,
     input logic [                     1:0] s_op_phase,
+    input logic [            MEM_BITS-1:0] s_op_memory,
     input logic                            s_op_last,
     input logic [            MEMORIES-1:0] m_mem_ce,
     input logic                            m_fw_valid,
@@ -34,12 +36,12 @@ module hb_cmp_checker #(
 );
 
   localparam logic [1:0] PHASE_ARRAY = 2'd2;
-  localparam int CLAIM_STAGES = 5;
+  localparam int CLAIM_STAGES = 4;
 
   // ------------------------------------------------------------- claim model
-  // Claims made at transfer, followed through the port, two macro, read and
-  // compare stages. Together with the buffer they are the words that may
-  // still need a slot.
+  // Claims made at transfer, followed through the port, two macro and read
+  // stages. Together with the buffer they are the words that may still need
+  // a slot.
   logic                    transfer;
   logic                    claim;
   logic [CLAIM_STAGES-1:0] claims;
@@ -79,6 +81,28 @@ module hb_cmp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cmp_stall_cycle == $past(
       s_op_valid && s_op_stall
   ));
+
+  // ------------------------------------------------------------- phase tags
+  // The buffer keeps no memory or phase, so a transfer for another memory,
+  // or between the spare and array phases, must find the unit idle.
+  logic [MEM_BITS-1:0] last_memory;
+  logic                last_array;
+  logic                seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen <= 1'b0;
+    end else if (transfer) begin
+      seen        <= 1'b1;
+      last_memory <= s_op_memory;
+      last_array  <= (s_op_phase == PHASE_ARRAY);
+    end
+  end
+
+  phase_change_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (transfer && seen && (s_op_memory != last_memory ||
+      (s_op_phase == PHASE_ARRAY) != last_array)) |-> cmp_idle);
 
   // ------------------------------------------------------------- macro port
   one_memory_enabled :
@@ -131,6 +155,7 @@ endmodule
 bind hb_cmp hb_cmp_checker #(
     .SPARE_COLS(SPARE_COLS),
     .MEMORIES  (MEMORIES),
+    .MEM_BITS  (MEM_BITS),
     .ROW_BITS  (ROW_BITS),
     .COL_BITS  (COL_BITS),
     .SKID_DEPTH(SKID_DEPTH)
@@ -143,6 +168,7 @@ bind hb_cmp hb_cmp_checker #(
     .s_op_spare_row (s_op_spare_row),
     .s_op_spare_col (s_op_spare_col),
     .s_op_phase     (s_op_phase),
+    .s_op_memory    (s_op_memory),
     .s_op_last      (s_op_last),
     .m_mem_ce       (m_mem_ce),
     .m_fw_valid     (m_fw_valid),

@@ -76,21 +76,18 @@ module hb_cmp #(
   localparam integer POS_BITS = $clog2(((WORD_BITS + 7) / 8) * 8);
 
   // Skid buffer depth. The stall is seen one cycle after it is computed, and
-  // by then up to five claimed words sit in the port, macro (two), read and
-  // compare registers, with one more transferred in the deciding cycle. All
-  // six can fail while extraction is blocked, so six entries are needed and
-  // enough. With one-cycle words the five upstream claims never reach six.
-  localparam integer SKID_DEPTH = 6;
+  // by then up to four claimed words sit in the port, macro (two) and read
+  // registers, with one more transferred in the deciding cycle. All five can
+  // fail while extraction is blocked, so five entries are needed and enough.
+  // With one-cycle words the four upstream claims never reach five.
+  localparam integer SKID_DEPTH = 5;
 
   // ------------------------------------------------------------- skid entry
   localparam integer ENTRY_DIFF_LSB = 0;
-  localparam integer ENTRY_COUNT_LSB = ENTRY_DIFF_LSB + WORD_BITS;
-  localparam integer ENTRY_ROW_LSB = ENTRY_COUNT_LSB + COUNT_BITS;
+  localparam integer ENTRY_ROW_LSB = ENTRY_DIFF_LSB + WORD_BITS;
   localparam integer ENTRY_MUX_LSB = ENTRY_ROW_LSB + ROW_BITS;
-  localparam integer ENTRY_MEMORY_LSB = ENTRY_MUX_LSB + 4;
-  localparam integer ENTRY_LAST = ENTRY_MEMORY_LSB + MEM_BITS;
-  localparam integer ENTRY_LOG = ENTRY_LAST + 1;
-  localparam integer ENTRY_BITS = ENTRY_LOG + 1;
+  localparam integer ENTRY_LAST = ENTRY_MUX_LSB + 4;
+  localparam integer ENTRY_BITS = ENTRY_LAST + 1;
 
   // ------------------------------------------------------------- port stage
   wire                 stall;
@@ -159,66 +156,33 @@ module hb_cmp #(
   );
 
   // ------------------------------------------------------------- compare
-  wire                  word_valid;
-  wire [ WORD_BITS-1:0] word_diff;
-  wire [COUNT_BITS-1:0] word_count;
-  wire                  word_fail;
-  wire                  word_last;
-  wire                  word_array;
-  wire                  word_spare_row;
-  wire                  word_spare_col;
-  wire                  word_claim;
-  wire [  ROW_BITS-1:0] word_row;
-  wire [           3:0] word_mux;
-  wire [  MEM_BITS-1:0] word_memory;
-  wire                  compare_busy_next;
+  // The difference goes straight into the skid buffer, which takes the place
+  // of a compare register.
+  wire [WORD_BITS-1:0] word_diff;
+  wire                 word_fail;
 
   hb_cmp_compare #(
       .MEMORIES      (MEMORIES),
-      .SPARE_COLS    (SPARE_COLS),
-      .ROW_BITS      (ROW_BITS),
       .WORD_BITS     (WORD_BITS),
       .MEM_BITS      (MEM_BITS),
-      .COUNT_BITS    (COUNT_BITS),
       .MEM_WIDTH     (MEM_WIDTH),
       .MEM_SPARE_COLS(MEM_SPARE_COLS)
   ) u_compare (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .flush             (cmp_flush),
-      .s_read_valid      (read_valid),
       .s_read_data       (read_data),
       .s_read_read       (read_read),
-      .s_read_last       (read_last),
-      .s_read_array      (read_array),
-      .s_read_spare_row  (read_spare_row),
       .s_read_spare_col  (read_spare_col),
-      .s_read_claim      (read_claim),
-      .s_read_row        (read_row),
-      .s_read_mux        (read_mux),
       .s_read_memory     (read_memory),
       .s_read_expect_even(read_expect_even),
       .s_read_expect_odd (read_expect_odd),
-      .m_word_valid      (word_valid),
       .m_word_diff       (word_diff),
-      .m_word_count      (word_count),
-      .m_word_fail       (word_fail),
-      .m_word_last       (word_last),
-      .m_word_array      (word_array),
-      .m_word_spare_row  (word_spare_row),
-      .m_word_spare_col  (word_spare_col),
-      .m_word_claim      (word_claim),
-      .m_word_row        (word_row),
-      .m_word_mux        (word_mux),
-      .m_word_memory     (word_memory),
-      .busy_next         (compare_busy_next)
+      .m_word_fail       (word_fail)
   );
 
   // ------------------------------------------------------------- skid buffer
   // A claimed word enters the buffer when it fails, and the last array word
   // enters even without a failure so that it becomes the end marker.
-  wire                            word_claimed = word_valid & word_claim & ~cmp_flush;
-  wire                            word_push = word_claimed & (word_fail | (word_last & word_array));
+  wire                            word_claimed = read_valid & read_claim & ~cmp_flush;
+  wire                            word_push = word_claimed & (word_fail | (read_last & read_array));
   wire [          ENTRY_BITS-1:0] entry_in;
   wire [          ENTRY_BITS-1:0] entry_out;
   wire                            entry_valid;
@@ -231,12 +195,9 @@ module hb_cmp #(
   wire                            skid_busy_next;
 
   assign entry_in[ENTRY_DIFF_LSB+:WORD_BITS] = word_diff;
-  assign entry_in[ENTRY_COUNT_LSB+:COUNT_BITS] = word_count;
-  assign entry_in[ENTRY_ROW_LSB+:ROW_BITS] = word_row;
-  assign entry_in[ENTRY_MUX_LSB+:4] = word_mux;
-  assign entry_in[ENTRY_MEMORY_LSB+:MEM_BITS] = word_memory;
-  assign entry_in[ENTRY_LAST] = word_last & word_array;
-  assign entry_in[ENTRY_LOG] = ~word_array;
+  assign entry_in[ENTRY_ROW_LSB+:ROW_BITS] = read_row;
+  assign entry_in[ENTRY_MUX_LSB+:4] = read_mux;
+  assign entry_in[ENTRY_LAST] = read_last & read_array;
 
   hb_cmp_skid #(
       .DEPTH    (SKID_DEPTH),
@@ -257,6 +218,20 @@ module hb_cmp #(
       .reserved (skid_reserved),
       .busy_next(skid_busy_next)
   );
+
+  // ------------------------------------------------------------- phase tags
+  // Every word in flight belongs to one memory and one phase, because hb_csr
+  // starts a phase only when this unit is idle. The buffer therefore keeps
+  // neither, and extraction takes both from the latest claimed word.
+  reg [MEM_BITS-1:0] phase_memory_reg;
+  reg                phase_log_reg;
+
+  always @(posedge clk) begin
+    if (word_claimed) begin
+      phase_memory_reg <= read_memory;
+      phase_log_reg    <= ~read_array;
+    end
+  end
 
   // ------------------------------------------------------------- extraction
   wire                           extract_valid;
@@ -284,30 +259,29 @@ module hb_cmp #(
       .MEM_WIDTH     (MEM_WIDTH),
       .MEM_INTERLEAVE(MEM_INTERLEAVE)
   ) u_extract (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (cmp_flush),
-      .s_valid  (entry_valid),
-      .s_ready  (entry_ready),
-      .s_bits   (entry_out[ENTRY_DIFF_LSB+:WORD_BITS]),
-      .s_count  (entry_out[ENTRY_COUNT_LSB+:COUNT_BITS]),
-      .s_row    (entry_out[ENTRY_ROW_LSB+:ROW_BITS]),
-      .s_mux    (entry_out[ENTRY_MUX_LSB+:4]),
-      .s_memory (entry_out[ENTRY_MEMORY_LSB+:MEM_BITS]),
-      .s_last   (entry_out[ENTRY_LAST]),
-      .s_log    (entry_out[ENTRY_LOG]),
-      .cov_row  (cov_row),
-      .cov_valid(cov_valid),
-      .m_valid  (extract_valid),
-      .m_ready  (extract_ready),
-      .m_log    (extract_log),
-      .m_last   (extract_last),
-      .m_count  (extract_count),
-      .m_row    (extract_row),
-      .m_pos    (extract_pos),
-      .m_base   (extract_base),
-      .m_shift  (extract_shift),
-      .busy_next(extract_busy_next)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (cmp_flush),
+      .s_valid     (entry_valid),
+      .s_ready     (entry_ready),
+      .s_bits      (entry_out[ENTRY_DIFF_LSB+:WORD_BITS]),
+      .s_row       (entry_out[ENTRY_ROW_LSB+:ROW_BITS]),
+      .s_mux       (entry_out[ENTRY_MUX_LSB+:4]),
+      .s_last      (entry_out[ENTRY_LAST]),
+      .phase_memory(phase_memory_reg),
+      .phase_log   (phase_log_reg),
+      .cov_row     (cov_row),
+      .cov_valid   (cov_valid),
+      .m_valid     (extract_valid),
+      .m_ready     (extract_ready),
+      .m_log       (extract_log),
+      .m_last      (extract_last),
+      .m_count     (extract_count),
+      .m_row       (extract_row),
+      .m_pos       (extract_pos),
+      .m_base      (extract_base),
+      .m_shift     (extract_shift),
+      .busy_next   (extract_busy_next)
   );
 
   // ------------------------------------------------------------- mapping
@@ -350,7 +324,7 @@ module hb_cmp #(
   );
 
   // ------------------------------------------------------------- spare log
-  wire log_col_valid = word_valid & ~word_array & word_spare_col & word_fail & ~cmp_flush;
+  wire log_col_valid = read_valid & ~read_array & read_spare_col & word_fail & ~cmp_flush;
 
   hb_cmp_log #(
       .SPARE_ROWS(SPARE_ROWS),
@@ -366,8 +340,8 @@ module hb_cmp #(
       .row_column   (log_row_column),
       .row_multi    (log_row_multi_word),
       .col_valid    (log_col_valid),
-      .col_crossing (word_spare_row),
-      .col_row      (word_row),
+      .col_crossing (read_spare_row),
+      .col_row      (read_row),
       .col_fail     (word_diff[SPARE_COLS-1:0]),
       .log_row_fail (log_row_fail),
       .log_row_multi(log_row_multi),
@@ -379,12 +353,11 @@ module hb_cmp #(
   );
 
   // ------------------------------------------------------------- status
-  reg idle_reg;
-  reg fail_word_reg;
-  reg stall_cycle_reg;
+  reg  idle_reg;
+  reg  fail_word_reg;
+  reg  stall_cycle_reg;
 
-  wire idle_next = ~(port_busy_next | compare_busy_next | skid_busy_next | extract_busy_next |
-                     map_busy_next);
+  wire idle_next = ~(port_busy_next | skid_busy_next | extract_busy_next | map_busy_next);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -393,7 +366,7 @@ module hb_cmp #(
       stall_cycle_reg <= 1'b0;
     end else begin
       idle_reg        <= idle_next;
-      fail_word_reg   <= word_valid & word_array & word_fail & ~cmp_flush;
+      fail_word_reg   <= read_valid & read_array & word_fail & ~cmp_flush;
       stall_cycle_reg <= s_op_valid & stall;
     end
   end

@@ -23,12 +23,12 @@ module hb_cmp_extract #(
     input  wire                           s_valid,
     output wire                           s_ready,
     input  wire [          WORD_BITS-1:0] s_bits,
-    input  wire [         COUNT_BITS-1:0] s_count,
     input  wire [           ROW_BITS-1:0] s_row,
     input  wire [                    3:0] s_mux,
-    input  wire [           MEM_BITS-1:0] s_memory,
     input  wire                           s_last,
-    input  wire                           s_log,
+    // memory and phase of every word in flight
+    input  wire [           MEM_BITS-1:0] phase_memory,
+    input  wire                           phase_log,
     // covered rows
     input  wire [     SLOTS*ROW_BITS-1:0] cov_row,
     input  wire [              SLOTS-1:0] cov_valid,
@@ -56,6 +56,11 @@ module hb_cmp_extract #(
   localparam [POS_BITS-1:0] GROUP_STEP = GROUP_BITS[POS_BITS-1:0];
   localparam [COUNT_BITS-1:0] COUNT_PAIR = 2;
   localparam [COUNT_BITS-1:0] COUNT_SPARE = SPARE_COLS[COUNT_BITS-1:0];
+  localparam integer SUM_BITS = COUNT_BITS + 1;
+  localparam [COUNT_BITS-1:0] COUNT_CAP = {COUNT_BITS{1'b1}};
+  localparam integer LIMIT_VALUE = SPARE_COLS + 1;
+  localparam [COUNT_BITS-1:0] COUNT_LIMIT = LIMIT_VALUE[COUNT_BITS-1:0];
+  localparam integer CAP_VALUE = (1 << COUNT_BITS) - 1;
 
   integer                           g;
   integer                           i;
@@ -76,9 +81,7 @@ module hb_cmp_extract #(
   reg     [         TAKEN_BITS-1:0] x_taken_next;
   reg     [           ROW_BITS-1:0] x_row_reg;
   reg     [                    3:0] x_mux_reg;
-  reg     [           MEM_BITS-1:0] x_memory_reg;
   reg                               x_last_reg;
-  reg                               x_log_reg;
 
   reg                               e_valid_reg;
   reg                               e_valid_next;
@@ -91,26 +94,136 @@ module hb_cmp_extract #(
   reg     [           COL_BITS-1:0] e_base_reg;
   reg     [                    2:0] e_shift_reg;
 
+  // ------------------------------------------------------------- count
+  // The incoming word is counted as it loads, by a carry-save tree that
+  // reduces its bits three numbers to two per layer. A number is COUNT_BITS
+  // wide with a sticky overflow bit on top, which collects every carry out
+  // of the top position, so the tree gives min(n, Sc+1) after one final
+  // add and clamp.
+  function integer layer_size(input integer inputs, input integer layer);
+    integer size;
+    integer l;
+    begin
+      size = inputs;
+      for (l = 0; l < layer; l = l + 1) begin
+        size = 2 * (size / 3) + (size % 3);
+      end
+      layer_size = size;
+    end
+  endfunction
+
+  function integer layer_base(input integer inputs, input integer layer);
+    integer base_sum;
+    integer l;
+    begin
+      base_sum = 0;
+      for (l = 0; l < layer; l = l + 1) begin
+        base_sum = base_sum + layer_size(inputs, l);
+      end
+      layer_base = base_sum;
+    end
+  endfunction
+
+  function integer layer_total(input integer inputs);
+    integer layers;
+    integer l;
+    begin
+      layers = 0;
+      for (l = 0; l < 64; l = l + 1) begin
+        if (layer_size(inputs, l) > 2) begin
+          layers = l + 1;
+        end
+      end
+      layer_total = layers;
+    end
+  endfunction
+
+  localparam integer NUMBER_BITS = COUNT_BITS + 1;
+  localparam integer LAYERS = layer_total(WORD_BITS);
+  localparam integer NUMBERS = layer_base(WORD_BITS, LAYERS + 1);
+  localparam integer LAST_BASE = layer_base(WORD_BITS, LAYERS);
+  localparam integer LAST_SIZE = layer_size(WORD_BITS, LAYERS);
+
+  wire [NUMBERS*NUMBER_BITS-1:0] numbers;
+  wire [        NUMBER_BITS-1:0] number_a;
+  wire [        NUMBER_BITS-1:0] number_b;
+  wire [           SUM_BITS-1:0] total;
+  wire                           over;
+  wire [         COUNT_BITS-1:0] count;
+
+  genvar layer;
+  genvar n;
+  generate
+    for (n = 0; n < WORD_BITS; n = n + 1) begin : g_bit
+      assign numbers[n*NUMBER_BITS+:NUMBER_BITS] = {{(NUMBER_BITS - 1) {1'b0}}, s_bits[n]};
+    end
+
+    for (layer = 1; layer <= LAYERS; layer = layer + 1) begin : g_layer
+      localparam integer FROM = layer_base(WORD_BITS, layer - 1);
+      localparam integer TO = layer_base(WORD_BITS, layer);
+      localparam integer TRIPLES = layer_size(WORD_BITS, layer - 1) / 3;
+      localparam integer REST = layer_size(WORD_BITS, layer - 1) % 3;
+
+      for (n = 0; n < TRIPLES; n = n + 1) begin : g_triple
+        wire [NUMBER_BITS-1:0] a = numbers[(FROM+3*n)*NUMBER_BITS+:NUMBER_BITS];
+        wire [NUMBER_BITS-1:0] b = numbers[(FROM+3*n+1)*NUMBER_BITS+:NUMBER_BITS];
+        wire [NUMBER_BITS-1:0] c = numbers[(FROM+3*n+2)*NUMBER_BITS+:NUMBER_BITS];
+        wire [ COUNT_BITS-1:0] carry = (a[COUNT_BITS-1:0] & b[COUNT_BITS-1:0]) |
+            (a[COUNT_BITS-1:0] & c[COUNT_BITS-1:0]) | (b[COUNT_BITS-1:0] & c[COUNT_BITS-1:0]);
+
+        assign numbers[(TO+2*n)*NUMBER_BITS+:NUMBER_BITS] = {
+          a[COUNT_BITS] | b[COUNT_BITS] | c[COUNT_BITS],
+          a[COUNT_BITS-1:0] ^ b[COUNT_BITS-1:0] ^ c[COUNT_BITS-1:0]
+        };
+        assign numbers[(TO+2*n+1)*NUMBER_BITS+:NUMBER_BITS] = {carry, 1'b0};
+      end
+
+      for (n = 0; n < REST; n = n + 1) begin : g_rest
+        assign numbers[(TO+2*TRIPLES+n)*NUMBER_BITS+:NUMBER_BITS] =
+            numbers[(FROM+3*TRIPLES+n)*NUMBER_BITS+:NUMBER_BITS];
+      end
+    end
+
+    if (LAST_SIZE > 1) begin : g_pair
+      assign number_b = numbers[(LAST_BASE+1)*NUMBER_BITS+:NUMBER_BITS];
+    end else begin : g_single
+      assign number_b = {NUMBER_BITS{1'b0}};
+    end
+  endgenerate
+
+  assign number_a = numbers[LAST_BASE*NUMBER_BITS+:NUMBER_BITS];
+  assign total = {1'b0, number_a[COUNT_BITS-1:0]} + {1'b0, number_b[COUNT_BITS-1:0]};
+  assign over = number_a[COUNT_BITS] | number_b[COUNT_BITS] | total[COUNT_BITS];
+
+  generate
+    if (LIMIT_VALUE < CAP_VALUE) begin : g_clamp
+      assign count = (over || (total[COUNT_BITS-1:0] > COUNT_LIMIT)) ? COUNT_LIMIT :
+          total[COUNT_BITS-1:0];
+    end else begin : g_saturated
+      assign count = over ? COUNT_CAP : total[COUNT_BITS-1:0];
+    end
+  endgenerate
+
   // ------------------------------------------------------------- lowest two
-  reg     [           PAD_BITS-1:0] padded;
-  reg     [           PAD_BITS-1:0] first;
-  reg     [           PAD_BITS-1:0] second;
+  reg [          PAD_BITS-1:0] padded;
+  reg [          PAD_BITS-1:0] first;
+  reg [          PAD_BITS-1:0] second;
   // verilator lint_off UNUSEDSIGNAL
   // Pad bits above the word are always zero and never cleared.
-  reg     [           PAD_BITS-1:0] clear;
+  reg [          PAD_BITS-1:0] clear;
   // verilator lint_on UNUSEDSIGNAL
-  reg     [             GROUPS-1:0] group_any;
-  reg     [             GROUPS-1:0] group_multi;
-  reg     [             GROUPS-1:0] prefix_one;
-  reg     [             GROUPS-1:0] prefix_two;
-  reg     [             GROUPS-1:0] below_one;
-  reg     [             GROUPS-1:0] below_two;
-  reg     [ GROUPS*GROUP_INDEX-1:0] lowest;
-  reg     [ GROUPS*GROUP_INDEX-1:0] next_lowest;
-  reg                               seen_one;
-  reg                               seen_two;
-  reg     [           POS_BITS-1:0] position_first;
-  reg     [           POS_BITS-1:0] position_second;
+  reg [            GROUPS-1:0] group_any;
+  reg [            GROUPS-1:0] group_multi;
+  reg [            GROUPS-1:0] prefix_one;
+  reg [            GROUPS-1:0] prefix_two;
+  reg [            GROUPS-1:0] below_one;
+  reg [            GROUPS-1:0] below_two;
+  reg [GROUPS*GROUP_INDEX-1:0] lowest;
+  reg [GROUPS*GROUP_INDEX-1:0] next_lowest;
+  reg                          seen_one;
+  reg                          seen_two;
+  reg [          POS_BITS-1:0] position_first;
+  reg [          POS_BITS-1:0] position_second;
 
   always @* begin
     padded = {PAD_BITS{1'b0}};
@@ -194,7 +307,7 @@ module hb_cmp_extract #(
     for (k = 0; k < SLOTS; k = k + 1) begin
       covered = covered | (cov_valid[k] & (cov_row[k*ROW_BITS+:ROW_BITS] == x_row_reg));
     end
-    covered = covered & ~x_log_reg;
+    covered = covered & ~phase_log;
   end
 
   // ------------------------------------------------------------- column base
@@ -212,7 +325,7 @@ module hb_cmp_extract #(
     mux_log2_select   = 3'd0;
     interleave_select = 1'b0;
     for (m = 0; m < MEMORIES; m = m + 1) begin
-      if (x_memory_reg == m[MEM_BITS-1:0]) begin
+      if (phase_memory == m[MEM_BITS-1:0]) begin
         width_select      = MEM_WIDTH[8*m+:8];
         mux_log2_select   = MEM_MUX_LOG2[4*m+:3];
         interleave_select = MEM_INTERLEAVE[m];
@@ -239,7 +352,7 @@ module hb_cmp_extract #(
   // more than Sc of them, is a log word or has a covered row. The last word
   // of a phase is never dropped, so its marker reaches the collector.
   wire [TAKEN_BITS-1:0] taken_after = x_taken_reg + TAKEN_STEP;
-  wire one_cycle = x_log_reg | covered | (x_count_reg <= COUNT_PAIR) | (x_count_reg > COUNT_SPARE);
+  wire one_cycle = phase_log | covered | (x_count_reg <= COUNT_PAIR) | (x_count_reg > COUNT_SPARE);
   wire finishing = one_cycle | (taken_after >= {1'b0, x_count_reg});
   wire drop = x_valid_reg & covered & ~x_last_reg;
   wire e_free = ~e_valid_reg | m_ready;
@@ -297,15 +410,13 @@ module hb_cmp_extract #(
     x_bits_reg  <= x_bits_next;
     x_taken_reg <= x_taken_next;
     if (load) begin
-      x_count_reg  <= s_count;
-      x_row_reg    <= s_row;
-      x_mux_reg    <= s_mux;
-      x_memory_reg <= s_memory;
-      x_last_reg   <= s_last;
-      x_log_reg    <= s_log;
+      x_count_reg <= count;
+      x_row_reg   <= s_row;
+      x_mux_reg   <= s_mux;
+      x_last_reg  <= s_last;
     end
     if (advance) begin
-      e_log_reg   <= x_log_reg;
+      e_log_reg   <= phase_log;
       e_last_reg  <= x_last_reg;
       e_count_reg <= covered ? {COUNT_BITS{1'b0}} : x_count_reg;
       e_row_reg   <= x_row_reg;

@@ -99,8 +99,6 @@ module hb_cmp_log #(
       col_fail_next  = {SPARE_COLS{1'b0}};
       col_multi_next = {SPARE_COLS{1'b0}};
       cross_next     = {(SPARE_ROWS * SPARE_COLS) {1'b0}};
-      row_line_next  = {(SPARE_ROWS * COL_BITS) {1'b0}};
-      col_line_next  = {(SPARE_COLS * ROW_BITS) {1'b0}};
     end
   end
 
@@ -108,20 +106,23 @@ module hb_cmp_log #(
     if (!rst_n) begin
       row_fail_reg  <= {SPARE_ROWS{1'b0}};
       row_multi_reg <= {SPARE_ROWS{1'b0}};
-      row_line_reg  <= {(SPARE_ROWS * COL_BITS) {1'b0}};
       col_fail_reg  <= {SPARE_COLS{1'b0}};
       col_multi_reg <= {SPARE_COLS{1'b0}};
-      col_line_reg  <= {(SPARE_COLS * ROW_BITS) {1'b0}};
       cross_reg     <= {(SPARE_ROWS * SPARE_COLS) {1'b0}};
     end else begin
       row_fail_reg  <= row_fail_next;
       row_multi_reg <= row_multi_next;
-      row_line_reg  <= row_line_next;
       col_fail_reg  <= col_fail_next;
       col_multi_reg <= col_multi_next;
-      col_line_reg  <= col_line_next;
       cross_reg     <= cross_next;
     end
+  end
+
+  // A line is read only while its fail bit is set, and it is loaded with the
+  // first failure, so the lines carry neither reset nor clear.
+  always @(posedge clk) begin
+    row_line_reg <= row_line_next;
+    col_line_reg <= col_line_next;
   end
 
   assign log_row_fail  = row_fail_reg;

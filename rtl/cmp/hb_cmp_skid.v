@@ -3,8 +3,8 @@
 // =============================================================================
 
 module hb_cmp_skid #(
-    parameter integer DEPTH     = 6,
-    parameter integer DATA_BITS = 150
+    parameter integer DEPTH     = 5,
+    parameter integer DATA_BITS = 143
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -29,12 +29,15 @@ module hb_cmp_skid #(
   localparam integer COUNTER_BITS = $clog2(DEPTH + 1);
   localparam integer WIDE_BITS = COUNTER_BITS + 2;
   localparam [WIDE_BITS-1:0] DEPTH_WIDE = DEPTH[WIDE_BITS-1:0];
+  localparam [COUNTER_BITS-1:0] DEPTH_COUNT = DEPTH[COUNTER_BITS-1:0];
 
   integer                       k;
 
   // ------------------------------------------------------------- registers
   reg     [          DEPTH-1:0] write_ptr_reg;
   reg     [          DEPTH-1:0] write_ptr_next;
+  reg     [          DEPTH-1:0] write_enable_reg;
+  reg     [          DEPTH-1:0] write_enable_next;
   reg     [          DEPTH-1:0] read_ptr_reg;
   reg     [          DEPTH-1:0] read_ptr_next;
   reg     [   COUNTER_BITS-1:0] count_reg;
@@ -50,7 +53,7 @@ module hb_cmp_skid #(
 
   // ------------------------------------------------------------- handshake
   // The buffer falls through when empty, so a word goes straight from the
-  // compare register to extraction whenever extraction can take it.
+  // compare logic to extraction whenever extraction can take it.
   wire                          empty = (count_reg == {COUNTER_BITS{1'b0}});
   wire                          taken = m_valid & m_ready;
   wire                          pop = taken & ~empty;
@@ -61,12 +64,15 @@ module hb_cmp_skid #(
   assign m_data  = empty ? s_data : head;
 
   // ------------------------------------------------------------- storage
+  // The entry under the write pointer is free unless the buffer is full, so
+  // it takes every word from compare and a push only moves the pointer. The
+  // enables come straight from flops to keep the late fail decision off them.
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
       reg [DATA_BITS-1:0] entry_reg;
       always @(posedge clk) begin
-        if (push & write_ptr_reg[e]) begin
+        if (write_enable_reg[e]) begin
           entry_reg <= s_data;
         end
       end
@@ -103,21 +109,25 @@ module hb_cmp_skid #(
       reserved_next  = {COUNTER_BITS{1'b0}};
       stall_next     = 1'b0;
     end
+
+    write_enable_next = (count_next == DEPTH_COUNT) ? {DEPTH{1'b0}} : write_ptr_next;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
-      read_ptr_reg  <= {{(DEPTH - 1) {1'b0}}, 1'b1};
-      count_reg     <= {COUNTER_BITS{1'b0}};
-      reserved_reg  <= {COUNTER_BITS{1'b0}};
-      stall_reg     <= 1'b0;
+      write_ptr_reg    <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      write_enable_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      read_ptr_reg     <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      count_reg        <= {COUNTER_BITS{1'b0}};
+      reserved_reg     <= {COUNTER_BITS{1'b0}};
+      stall_reg        <= 1'b0;
     end else begin
-      write_ptr_reg <= write_ptr_next;
-      read_ptr_reg  <= read_ptr_next;
-      count_reg     <= count_next;
-      reserved_reg  <= reserved_next;
-      stall_reg     <= stall_next;
+      write_ptr_reg    <= write_ptr_next;
+      write_enable_reg <= write_enable_next;
+      read_ptr_reg     <= read_ptr_next;
+      count_reg        <= count_next;
+      reserved_reg     <= reserved_next;
+      stall_reg        <= stall_next;
     end
   end
 
