@@ -331,7 +331,7 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
    * - ``log_row_line``
      - out
      - Sr x C
-     - first failing column of spare row i
+     - first failing column of spare row i, valid while its fail bit is set
    * - ``log_col_fail``
      - out
      - Sc
@@ -343,7 +343,8 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
    * - ``log_col_line``
      - out
      - Sc x R
-     - first failing main row of spare column j
+     - first failing main row of spare column j, valid while its fail bit is
+       set
    * - ``log_cross``
      - out
      - Sr x Sc
