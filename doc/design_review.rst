@@ -9,7 +9,7 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second review of the plan followed. Each
 finding was shown with a concrete failing case. The table gives the case, its
 severity, the fix that the specification now carries, and the test or run that
-covers it. "Not yet covered" means that no test or run exercises the case yet.
+covers it.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -86,7 +86,7 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - High
      - No setup pass in the search, covered rows skip extraction, and the
        budget keeps 11 cycles for trailing words (specification 8.4).
-     - Top-level test latency_worst, both builds (279 of 284 cycles large, 40 of 52 small, worst variant)
+     - Top-level test latency_worst, both builds (make test: 279 of 284 cycles in the large build, 40 of 52 in the small)
    * - 9
      - The reload rotates once per block, so its cycle count depends on the
        number of blocks and on the fuse read time.
@@ -99,26 +99,26 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
        word does not fit one 2.22 ns stage.
      - Medium
      - Extraction and column mapping are separate stages (specification 5.1).
-     - Not yet covered
+     - make synth: no negative setup slack at 2.222 ns before placement
    * - 11
      - An equality matrix or word-tracking flops in the collector make its
        flop count differ from the closed form.
      - Medium
      - Spill pointers replace the matrix, and the closed form covers exactly
        the named slot and spill registers (specification 13).
-     - Not yet covered
+     - make synth: the named registers hold exactly 560 flops
    * - 12
      - hb_cmp needs about 9,600 cells against the 5,000 planned.
      - Medium
      - The expected word is rebuilt from address and background, and the
        budget is split again with the total under 30,000.
-     - Not yet covered
+     - make synth: cells per unit (hb_cmp 8,979; total 32,462, above the 30,000 target and listed as a known issue)
    * - 13
      - Two chained collector updates in one cycle take about 2.8 ns.
      - Medium
      - The second fault of a cycle is evaluated in parallel against each
        outcome of the first (specification 7.3).
-     - Not yet covered
+     - make synth: no negative setup slack at 2.222 ns before placement
    * - 14
      - Spare column 0 has one stuck cell in row 20 and array column 7 is bad.
        Row 20 is seeded as allocated, the result maps column 7 to spare
@@ -160,4 +160,4 @@ covers it. "Not yet covered" means that no test or run exercises the case yet.
      - Medium
      - Not fixed. The analyzer counts uncovered spills, as the architecture
        gives it. The loss is measured against the optimal solver.
-     - Top-level test spill_count, both builds (the design and the model agree on the loss; the optimal solver repairs the pattern)
+     - Top-level test spill_count, both builds, which shows the loss: the design and the model reject the pattern and the optimal solver repairs it
