@@ -10,6 +10,8 @@
 `include "hb_test_overflow_final.sv"
 `include "hb_test_latency_worst.sv"
 `include "hb_test_stall_count.sv"
+`include "hb_test_spare_single_fail.sv"
+`include "hb_test_abort_analysis.sv"
 
 function automatic hb_test_base create_collector(string name, hb_env env);
   case (name)
@@ -39,6 +41,14 @@ function automatic hb_test_base create_collector(string name, hb_env env);
     end
     "stall_count": begin
       hb_test_stall_count test = new(env);
+      return test;
+    end
+    "spare_single_fail": begin
+      hb_test_spare_single_fail test = new(env);
+      return test;
+    end
+    "abort_analysis": begin
+      hb_test_abort_analysis test = new(env);
       return test;
     end
     default: return null;
