@@ -329,6 +329,57 @@ def run_test(place, test, timeout):
     return "error"
 
 
+EQY_SCRIPT = """[gold]
+read_slang -I{root}/rtl/include {gold} --top {top}
+prep -top {top}
+memory_map
+
+[gate]
+read_slang -I{root}/rtl/include {gate} --top {top}
+prep -top {top}
+memory_map
+{match}
+[strategy simple]
+use sat
+depth 1
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
+
+
+def prove(place, row, timeout):
+    """Equivalence of the unit with and without the change, by eqy, at the
+    default (large build) parameters."""
+    unit = "hb_" + row["unit"]
+    files = [line.strip() for line in open(os.path.join(ROOT, "rtl", unit + ".f"))
+             if line.strip().endswith(".v")]
+    # eqy:nomatch=a,b leaves the named internal nets unmatched, so that a net
+    # whose value differs only where nothing reads it is proved through the
+    # logic behind it
+    match = ""
+    if row["test"].startswith("eqy:nomatch="):
+        nets = row["test"].split("=", 1)[1].split(",")
+        match = "\n[match %s]\n" % unit + "".join(
+            "gold-nomatch %s\ngate-nomatch %s\n" % (net, net) for net in nets)
+    config = os.path.join(place, "proof.eqy")
+    with open(config, "w") as handle:
+        handle.write(EQY_SCRIPT.format(
+            root=ROOT, top=unit, match=match,
+            gold=" ".join(os.path.join(ROOT, name) for name in files),
+            gate=" ".join(os.path.join(place, name) for name in files)))
+    with open(os.path.join(place, "proof.log"), "w") as log:
+        try:
+            code = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "proof"], cwd=place,
+                                  stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    return "proved" if code == 0 else "not proved"
+
+
 def run_baseline(tests, build_jobs, timeout):
     """Run every named test on the unchanged design, which must pass."""
     place = os.path.join(WORK, "base")
@@ -356,6 +407,8 @@ def run_mutant(row, build_jobs, timeout):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
+    if row["test"].startswith("eqy"):
+        return prove(place, row, timeout), str(number), started
     if not build_tb(place, row["test"].split("/")[0], build_jobs):
         return "no-build", str(number), started
     return run_test(place, row["test"], timeout), str(number), started
@@ -403,7 +456,9 @@ def run(args):
     # The baseline goes first in the queue and every verdict waits for it.
     passed = failed = blocking = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        baseline = pool.submit(run_baseline, sorted({row["test"] for row in picked}),
+        baseline = pool.submit(run_baseline,
+                               sorted({row["test"] for row in picked
+                                       if not row["test"].startswith("eqy")}),
                                build_jobs, args.timeout)
         futures = {pool.submit(run_mutant, row, build_jobs, args.timeout): row
                    for row in picked}
@@ -420,7 +475,7 @@ def run(args):
                 note = " (open: %s)" % known[row["id"]]
             print("%-9s %s %-4s %s:%s %s %ds%s" % (status.upper(), row["id"], row["unit"],
                   row["file"], line, row["test"], time.time() - started, note), flush=True)
-            if status == "killed":
+            if status in ("killed", "proved"):
                 passed += 1
             else:
                 failed += 1
