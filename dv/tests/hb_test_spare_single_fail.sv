@@ -16,6 +16,8 @@ class hb_test_spare_single_fail extends hb_test_collector_base;
     spare_row_part(m);
     fresh_start(m);
     spare_col_part(m);
+    fresh_start(m);
+    spare_row_line_part(m);
   endtask
 
   // ----------------------------------------------------------- background
@@ -86,6 +88,33 @@ class hb_test_spare_single_fail extends hb_test_collector_base;
     expect_state(state, RES_REPAIRED, "spare column failing once and a bad main column");
     rerun(m, state);
     expect_single_read(m, READ_SPARE_COL, victim_row, 0, 0, "spare column rerun");
+  endtask
+
+  // ------------------------------------------------------- repaired line
+  // Spare row 0 fails once in a column that is bad in the array as well. The
+  // column is repaired, so the spare row stays usable and takes the bad main
+  // row. A spare row counted as bad would leave that row to entry 1.
+  task spare_row_line_part(int m);
+    int cm = srams[m].cm;
+    int victim_bit = (env.seed + 1) % srams[m].width;
+    int victim_col = column(m, cm - 1, victim_bit);
+    int aggressor_col = column(m, 0, (victim_bit + 3) % srams[m].width);
+    int bad_row = srams[m].rows / 2 + env.seed;
+    int state;
+    int reason;
+
+    single_read_fault(m, AREA_SPARE_ROW, 0, victim_col, 0, victim_col, 0, aggressor_col, 0,
+                      aggressor_col);
+    for (int c = 0; c < srams[m].cols; c++) stuck(m, bad_row, c, !background(bad_row, c));
+    for (int r = 0; r < srams[m].rows; r++)
+      if (r != bad_row) stuck(m, r, victim_col, !background(r, victim_col));
+
+    session(m, state, reason);
+    expect_single_read(m, READ_SPARE_ROW, 0, cm - 1, victim_bit, "spare row on a bad column");
+    expect_state(state, RES_REPAIRED, "spare row failing once in a bad column");
+    void'(env.sb.check(model.row_en[0] && model.row_addr[0] == bad_row, $sformatf(
+                       "spare row on a bad column: row entry 0 takes row %0d", bad_row)));
+    rerun(m, state);
   endtask
 
   // ---------------------------------------------------------------- checks
