@@ -16,8 +16,11 @@ otherwise. The exceptions are listed here.
 
 - ``s_ring_bit`` passes ``s_chain_so`` straight through, because the leaving
   bit exists only in its shift cycle.
-- ``m_chain_shift`` and ``m_chain_update`` are gated with ``rst_n``, so that no
-  shift or strobe reaches the macros in the first cycle of a reset. Nothing crosses from a register of one unit through the logic of a
+- ``m_chain_shift``, ``m_chain_update``, ``m_mem_ce``, ``m_fuse_read``,
+  ``m_fuse_prog`` and ``s_apb_pready`` are gated with ``rst_n``, so that no
+  shift, strobe, memory operation, fuse access or APB transfer happens in the
+  first cycle of a reset, while their registers still hold the value from
+  before it. Nothing crosses from a register of one unit through the logic of a
 second unit into a register of a third. A unit starts on a one-cycle
 ``*_start`` pulse and answers with a one-cycle ``*_done`` pulse. Streams are
 valid/ready: a transfer happens in a cycle where both are high, and a source

@@ -191,7 +191,7 @@ module hb_cmp_port #(
     port_memory_reg <= s_op_memory;
   end
 
-  assign m_mem_ce        = ce_reg;
+  assign m_mem_ce        = ce_reg & {MEMORIES{rst_n}};
   assign m_mem_we        = we_reg;
   assign m_mem_addr      = addr_reg;
   assign m_mem_spare_row = spare_row_reg;

@@ -62,7 +62,7 @@ module hb_fuse_pulse #(
   end
 
   assign ready            = !prog_reg;
-  assign m_fuse_prog      = prog_reg;
+  assign m_fuse_prog      = prog_reg & rst_n;
   assign m_fuse_prog_addr = addr_reg;
 
 endmodule

@@ -68,7 +68,7 @@ module hb_fuse_read #(
   assign busy        = read_reg;
   assign sample      = read_reg && (count_reg == 5'd0);
   assign done        = done_reg;
-  assign m_fuse_read = read_reg;
+  assign m_fuse_read = read_reg & rst_n;
   assign m_fuse_addr = addr_reg;
 
 endmodule
