@@ -112,7 +112,7 @@ covers it.
      - Medium
      - The expected word is rebuilt from address and background, and the
        budget is split again with the total under 30,000.
-     - make synth: cells per unit (hb_cmp 8,979; total 32,462, above the 30,000 target and listed as a known issue)
+     - make synth: cells per unit (hb_cmp 8,929; total 32,448, above the 30,000 target and listed as a known issue)
    * - 13
      - Two chained collector updates in one cycle take about 2.8 ns.
      - Medium

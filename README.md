@@ -107,9 +107,9 @@ early figure only. No layout has been run.
 | Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 279 / 40 cycles | make test (latency_worst) |
 | BIST stall cycles when no word has more than two failing bits | 0 | 0 | make test (stall_count, same_cell_every_element) |
 | Reload length after reset, default group, large / small | one fixed count | 6,264 / 1,088 cycles for every fuse content tried | make test (reload_cycles) |
-| Cells, large build | < 30,000 | 32,462 | make synth |
+| Cells, large build | < 30,000 | 32,448 | make synth |
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
-| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +705 ps (input to output), +1,036 ps register to register | make synth |
+| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +671 ps (input to output), +1,036 ps register to register | make synth |
 
 The cells per unit of the large build, from make synth, are listed in this
 table.
@@ -117,11 +117,11 @@ table.
 | Unit | Cells |
 |---|---|
 | hb_bist | 1,229 |
-| hb_cmp | 8,979 |
+| hb_cmp | 8,929 |
 | hb_fc | 5,658 |
 | hb_ra | 3,905 |
 | hb_rep | 2,671 |
-| hb_fuse | 3,336 |
+| hb_fuse | 3,372 |
 | hb_csr | 6,684 |
 
 The collector storage is (Sr+Sc)(2R + 2C + 6 + 2P + 2) bits with
@@ -148,11 +148,11 @@ in the table.
 
 Each entry names a miss, a part not built or a weakness found so far.
 
-- The large build is 32,462 cells against the target of under 30,000
+- The large build is 32,448 cells against the target of under 30,000
   (make synth). Two attempts were made: the ABC area script gave 37,994 cells
   and was not kept, and the compare stage was reworked (its skid buffer now
-  takes the compare result directly), which took hb_cmp from 10,306 to 8,979
-  cells. hb_csr (6,684), hb_fc (5,658) and hb_fuse (3,336) are above their
+  takes the compare result directly), which took hb_cmp from 10,306 to 8,929
+  cells. hb_csr (6,684), hb_fc (5,658) and hb_fuse (3,372) are above their
   planned shares of 3,000, 4,000 and 2,000.
 - Timing is known only before placement and without wire load (make synth).
   make pnr (routed layout at the slow and fast corners and the gate-level
