@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test mutants synth clean
+.PHONY: all lint elab test mutants synth pnr clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -78,6 +78,12 @@ mutants:
 # placement, cells per unit and the collector storage check.
 synth:
 	@syn/run_synth.sh
+
+# ---------------------------------------------------------------- pnr
+# Stock OpenROAD flow from the same configuration through routing, then the
+# sign-off figures at both corners (outside CI, about an hour).
+pnr:
+	@syn/run_pnr.sh
 
 # ---------------------------------------------------------------- clean
 clean:

@@ -340,21 +340,20 @@ The register map is listed below. Offsets are byte offsets. The C header
      - STALLS
      - RO
      - stall cycles of the session
+   * - 0x028
+     - FAILS
+     - RO
+     - failing array words of the session in test-only mode
    * - 0x040 + 4m
      - RESULT[m]
      - RO
      - result of memory m
-   * - 0x080 + 4m
-     - FAILS[m]
-     - RO
-     - failing words of memory m in test-only mode
    * - 0x100 + 4e
      - MCODE[e]
      - RW
      - march element e, e = 0 to 15
 
-RESULT and FAILS exist for m below MEMORIES. START returns every RESULT to
-NOT_RUN, including those of memories that are not enabled. HEADERS and
+RESULT exists for m below MEMORIES. START returns every RESULT to NOT_RUN, including those of memories that are not enabled. HEADERS and
 BITS_USED of FUSE_STATUS come from the last directory read: the one at the
 start of fuse programming, or the reload's, which takes BITS_USED from the
 ends of the valid headers. The fields of each register
@@ -552,12 +551,12 @@ follow. Bits not listed read zero and ignore writes.
      - RO
      - 0
      - 1 overflow, 2 exhausted, 3 in use, 4 bad spare in use, 5 no solution
-   * - 11:8
+   * - 10:8
      - ROWS
      - RO
      - 0
      - enabled row entries after the session
-   * - 15:12
+   * - 14:12
      - COLS
      - RO
      - 0
@@ -569,17 +568,18 @@ follow. Bits not listed read zero and ignore writes.
      - enabled entries not yet fused, taken after the memory's write and
        before fuse programming
 
-.. list-table:: FAILS[m] (0x080 + 4m), LATENCY (0x020), STALLS (0x024)
+.. list-table:: FAILS (0x028), LATENCY (0x020), STALLS (0x024)
    :header-rows: 1
 
    * - Register
      - Bits
      - Reset
      - Description
-   * - FAILS[m]
+   * - FAILS
      - 23:0
      - 0
-     - failing words in test-only mode, saturating; cleared by START
+     - failing array words of every enabled memory in test-only mode,
+       saturating at 2^24 - 1 and cleared by START
    * - LATENCY
      - 15:0
      - 0

@@ -446,14 +446,21 @@ slot, so there is at most one slot that matches in rules 4 to 7.
 7.4 Spill pointers
 ------------------
 
-A row spill's pointer names the column-pivot slot of kind PIVOT or WEAK_R
+A row spill's pointer names the column-pivot slot (PIVOT, PIVOT_R or WEAK_R)
 whose column equals the spill's column, if there is one, and a column spill's
-pointer names the row-pivot slot of kind PIVOT or WEAK_C whose row equals the
-spill's row. The pointer is set when the spill is written (from the
+pointer names the row-pivot slot (PIVOT, PIVOT_C or WEAK_C) whose row equals
+the spill's row. The pointer is set when the spill is written (from the
 comparators of the fault being stored) or when such a pivot is created later,
 in which case every valid spill whose column (row) equals the new pivot's
 column (row) takes the new slot as its pointer. A pointer is left unchanged
 when the slot it names changes kind.
+
+Because pivots never share a line, the pointer is the only place where a
+spill meets a pivot line. A row spill of slot i and a column spill of slot j
+lie on one column exactly when the row spill's pointer is valid and names j,
+and they lie on one row exactly when the column spill's pointer is valid and
+names i. Two row spills can still share a column, and two column spills a
+row, with no pivot on that line.
 
 7.5 Abort
 ---------
@@ -475,13 +482,40 @@ slot 0 being the least significant bit. An assignment is rejected when a slot
 whose kind fixes the assignment has the other value.
 
 For an assignment that is not rejected, free rows are EMPTY slots with A = 1
-and free columns EMPTY slots with A = 0. A valid row spill of slot i is covered
-when A[i] = 1 or its pointer is valid and names a slot with A = 0. A valid
-column spill of slot j is covered when A[j] = 0 or its pointer is valid and
-names a slot with A = 1. The assignment is feasible when the number of
-uncovered valid spills is at most free rows plus free columns. The first
-feasible assignment is taken and the search stops. When none is feasible the
-memory is unrepairable with reason NO_SOLUTION.
+(FR of them) and free columns are EMPTY slots with A = 0 (FC of them). A valid
+row spill of slot i is covered when A[i] = 1 or its pointer is valid and names
+a slot with A = 0. A valid column spill of slot j is covered when A[j] = 0 or
+its pointer is valid and names a slot with A = 1. The assignment is feasible
+when the walk of section 8.2 completes it without needing a free line of a
+kind that has none left. The first feasible assignment is taken and the search
+stops. When none is feasible the memory is unrepairable with reason
+NO_SOLUTION.
+
+The walk's outcome does not depend on the order of its steps within a kind
+except through the count of free lines, so it can be evaluated for every
+assignment in closed form. Uncovered spills that share a line count once, as
+long as a free line of that kind is left for them.
+
+1. Row step. The uncovered row spills are grouped by their column. A group is
+   ranked by its lowest slot. The FC lowest-ranked groups take one free column
+   each. Every row spill of the remaining groups takes a free row at its own
+   row, and these rows are all different. Let RU be the number of such rows.
+2. Column step. An uncovered column spill is settled by the row step when its
+   column is a column taken in step 1 or its row is a row taken in step 1. The
+   other uncovered column spills are grouped by their row and ranked by their
+   lowest slot. The FR - RU lowest-ranked groups take one free row each. Every
+   column spill of the remaining groups takes a free column at its own column.
+3. The assignment is feasible when RU <= FR and the columns taken in steps 1
+   and 2 together are at most FC.
+
+A spill shares a line with another spill only in these ways. Two row spills
+share a column when their column addresses are equal, and two column spills
+share a row when their row addresses are equal. A row spill of slot i and a
+column spill of slot j share a column when the row spill's pointer names j,
+and a row when the column spill's pointer names i (section 7.4). Rows of two
+row spills, and columns of two column spills, always differ. The two
+address compares do not change during the search, so they are made once when
+it starts.
 
 8.2 Walk
 --------
@@ -492,7 +526,9 @@ whose fault lies on a line already taken by the walk is skipped. A row spill
 takes a free column at its column if one is left, otherwise a free row at its
 row. A column spill takes a free row at its row if one is left, otherwise a
 free column at its column. A free row or column is taken from the lowest EMPTY
-slot with that assignment, and that slot then holds the line.
+slot with that assignment, and that slot then holds the line. The walk takes
+exactly the lines that the row and column steps of section 8.1 count, one line
+per cycle, so it never runs out of spares and takes at most FR + FC cycles.
 
 8.3 Result
 ----------

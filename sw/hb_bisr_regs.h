@@ -17,8 +17,8 @@
 #define HB_FUSE_STATUS             0x01Cu
 #define HB_LATENCY                 0x020u
 #define HB_STALLS                  0x024u
+#define HB_FAILS                   0x028u
 #define HB_RESULT(m)               (0x040u + 4u * (unsigned)(m))
-#define HB_FAILS(m)                (0x080u + 4u * (unsigned)(m))
 #define HB_MCODE(e)                (0x100u + 4u * (unsigned)(e))
 
 #define HB_MEMORIES_MAX            16u
@@ -118,9 +118,9 @@
 #define HB_RESULT_REASON_SHIFT     4u
 #define HB_RESULT_REASON_MASK      0x00000070u
 #define HB_RESULT_ROWS_SHIFT       8u
-#define HB_RESULT_ROWS_MASK        0x00000F00u
+#define HB_RESULT_ROWS_MASK        0x00000700u
 #define HB_RESULT_COLS_SHIFT       12u
-#define HB_RESULT_COLS_MASK        0x0000F000u
+#define HB_RESULT_COLS_MASK        0x00007000u
 #define HB_RESULT_UNFUSED_SHIFT    16u
 #define HB_RESULT_UNFUSED_MASK     0x000F0000u
 
@@ -138,7 +138,7 @@
 #define HB_REASON_BAD_IN_USE       4u
 #define HB_REASON_NO_SOLUTION      5u
 
-/* ------------------------------------------------------------ FAILS[m] */
+/* ------------------------------------------------------------ FAILS */
 #define HB_FAILS_WORDS_SHIFT       0u
 #define HB_FAILS_WORDS_MASK        0x00FFFFFFu
 

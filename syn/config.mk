@@ -6,7 +6,7 @@ export PLATFORM           = asap7
 export DESIGN_NAME        = hb_bisr_large
 export DESIGN_NICKNAME    = hb_bisr_large
 
-export VERILOG_FILES      = $(shell sed -n 's|^\(rtl/.*\.v\)$$|$(HB_ROOT)/\1|p' $(HB_ROOT)/build/syn/files.txt)
+export VERILOG_FILES      = $(shell sed -n 's|^\(rtl/.*\.v\)$$|$(HB_ROOT)/\1|p' $(HB_WORK)/files.txt)
 export VERILOG_INCLUDE_DIRS = $(HB_ROOT)/rtl/include
 export SDC_FILE           = $(HB_ROOT)/syn/hb_bisr.sdc
 

@@ -10,27 +10,17 @@ mkdir -p "$work"
 export TMPDIR=/tmp
 
 # ---------------------------------------------------------------- file list
-expand() {
-  local list=$1
-  while read -r line; do
-    case "$line" in
-      -f\ *) expand "$root/${line#-f }" ;;
-      +incdir+*|'') ;;
-      *) echo "$line" ;;
-    esac
-  done < "$list"
-}
-expand "$root/rtl/hb_bisr.f" > "$work/files.txt"
+"$root/syn/files.sh" "$root" > "$work/files.txt"
 
 # ---------------------------------------------------------------- synthesis
 make -C "$work" -f "$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" HB_ROOT="$root" \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" HB_ROOT="$root" HB_WORK="$work" \
   synth > "$work/synth.log" 2>&1 || { tail -30 "$work/synth.log"; exit 1; }
 
 # ---------------------------------------------------------------- reports
 netlist=$work/results/asap7/hb_bisr_large/base/1_2_yosys.v
 libs=$(make -s -C "$work" -f "$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" HB_ROOT="$root" \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" HB_ROOT="$root" HB_WORK="$work" \
   print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 HB_LIBS="$libs" HB_NETLIST="$netlist" HB_ROOT="$root" \
   sta -no_init -exit "$root/syn/timing.tcl" > "$work/timing.log" 2>&1 || {
