@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test mutants synth pnr clean
+.PHONY: all lint elab test mutants synth pnr gate clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -84,6 +84,12 @@ synth:
 # sign-off figures at both corners (outside CI, about an hour).
 pnr:
 	@syn/run_pnr.sh
+
+# ---------------------------------------------------------------- gate
+# The netlist of make synth from X in Icarus, and one top-level test on it
+# in Verilator (outside CI).
+gate:
+	@syn/run_gate.sh
 
 # ---------------------------------------------------------------- clean
 clean:
