@@ -146,9 +146,9 @@ module hb_fc_checker #(
   end
 
   // ------------------------------------------------------- spill pointers
-  // A row spill points at the PIVOT or WEAK_R slot of its column whenever
-  // there is one, and a pointer once set keeps naming a slot of that column
-  // (the slot may since have become PIVOT_R). Column spills are symmetric.
+  // A row spill points at the column-pivot slot of its column whenever there
+  // is one, so the pointer is the only crossing of a spill with a pivot line.
+  // Column spills are symmetric.
   logic [SLOTS-1:0] rptr_wrong;
   logic [SLOTS-1:0] cptr_wrong;
   logic [SLOTS-1:0] rptr_missing;
@@ -169,11 +169,11 @@ module hb_fc_checker #(
             !row_pivot_kind(kind[cptr[s]]);
       end
       for (int t = 0; t < SLOTS; t++) begin
-        if (rspill_valid[s] && (kind[t] == KIND_PIVOT || kind[t] == KIND_WEAK_R) &&
+        if (rspill_valid[s] && col_pivot_kind(kind[t]) &&
             col[t] == rcol[s] && !(rspill_ptr_valid[s] && int'(rptr[s]) == t)) begin
           rptr_missing[s] = 1'b1;
         end
-        if (cspill_valid[s] && (kind[t] == KIND_PIVOT || kind[t] == KIND_WEAK_C) &&
+        if (cspill_valid[s] && row_pivot_kind(kind[t]) &&
             row[t] == crow[s] && !(cspill_ptr_valid[s] && int'(cptr[s]) == t)) begin
           cptr_missing[s] = 1'b1;
         end
@@ -191,10 +191,10 @@ module hb_fc_checker #(
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       rptr_store_bad[s] = rspill_ptr_valid[s] ?
-          (kind[rptr[s]] != KIND_PIVOT && kind[rptr[s]] != KIND_WEAK_R) ||
+          !col_pivot_kind(kind[rptr[s]]) ||
           col[rptr[s]] != rcol[s] : rptr_missing[s];
       cptr_store_bad[s] = cspill_ptr_valid[s] ?
-          (kind[cptr[s]] != KIND_PIVOT && kind[cptr[s]] != KIND_WEAK_C) ||
+          !row_pivot_kind(kind[cptr[s]]) ||
           row[cptr[s]] != crow[s] : cptr_missing[s];
     end
   end

@@ -493,11 +493,12 @@ module hb_fc #(
 
   wire [SLOTS-1:0] rspill_store = ({SLOTS{rspill_first}} & row_pivot_slots) |
       ({SLOTS{rspill_second}} & (first_pivot ? empty_first : row_pivot_slots));
-  wire [SLOT_BITS-1:0] first_owner_index = slot_index(col_owner_slots[SLOTS-1:0]);
-  wire [SLOT_BITS-1:0] second_owner_index = slot_index(col_owner_slots[2*SLOTS-1:SLOTS]);
-  wire [SLOT_BITS-1:0] row_owner_index = slot_index(row_owner_slots);
-  wire rspill_store_ptr_valid = rspill_second ? col_owner[1] : col_owner[0];
-  wire [SLOT_BITS-1:0] rspill_store_ptr = rspill_second ? second_owner_index : first_owner_index;
+  // spill pointers from the pivot comparators of the stored fault
+  wire [SLOT_BITS-1:0] first_pivot_index = slot_index(col_pivot_slots[SLOTS-1:0]);
+  wire [SLOT_BITS-1:0] second_pivot_index = slot_index(col_pivot_slots[2*SLOTS-1:SLOTS]);
+  wire [SLOT_BITS-1:0] row_pivot_index = slot_index(row_pivot_slots);
+  wire rspill_store_ptr_valid = rspill_second ? col_pivot[1] : col_pivot[0];
+  wire [SLOT_BITS-1:0] rspill_store_ptr = rspill_second ? second_pivot_index : first_pivot_index;
 
   wire [SLOTS-1:0] first_cspill_store = {SLOTS{lane_on && first_cspill}} &
       col_pivot_slots[SLOTS-1:0];
@@ -551,8 +552,8 @@ module hb_fc #(
       .rspill_store_ptr      (rspill_store_ptr),
       .first_cspill_store    (first_cspill_store),
       .second_cspill_store   (second_cspill_store),
-      .cspill_store_ptr_valid(row_owner),
-      .cspill_store_ptr      (row_owner_index),
+      .cspill_store_ptr_valid(row_pivot),
+      .cspill_store_ptr      (row_pivot_index),
       .slot_kind_next        (slot_kind_next),
       .slot_row_next         (slot_row_next),
       .slot_col_next         (slot_col_next),
