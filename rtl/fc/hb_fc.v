@@ -601,7 +601,6 @@ module hb_fc #(
       s_fw_ready      <= 1'b1;
       fc_collect_done <= 1'b0;
       fc_aborted      <= 1'b0;
-      fc_reason       <= WHY_NONE;
     end else begin
       busy_reg        <= busy_next;
       s_fw_ready      <= !busy_next && !seeding_next;
@@ -609,11 +608,9 @@ module hb_fc #(
       if (fc_seed_start) begin
         collect_reg <= 1'b0;
         fc_aborted  <= 1'b0;
-        fc_reason   <= WHY_NONE;
       end else begin
         if (abort_now) begin
           fc_aborted <= 1'b1;
-          fc_reason  <= abort_reason;
         end
         if (seed_finish && !seed_abort) begin
           collect_reg <= 1'b1;
@@ -621,6 +618,15 @@ module hb_fc #(
           collect_reg <= 1'b0;
         end
       end
+    end
+  end
+
+  // reason of an abort, read only with fc_aborted
+  always @(posedge clk) begin
+    if (fc_seed_start) begin
+      fc_reason <= WHY_NONE;
+    end else if (abort_now) begin
+      fc_reason <= abort_reason;
     end
   end
 

@@ -102,15 +102,17 @@ module hb_fc_seed #(
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg <= 1'b0;
-      pass_reg   <= PASS_IN_USE;
-      step_reg   <= {STEP_BITS{1'b0}};
       seed_done  <= 1'b0;
     end else begin
       active_reg <= active_next;
-      pass_reg   <= pass_next;
-      step_reg   <= step_next;
       seed_done  <= finish && !seed_start;
     end
+  end
+
+  // pass and step are loaded by the start pulse and read only while active
+  always @(posedge clk) begin
+    pass_reg <= pass_next;
+    step_reg <= step_next;
   end
 
   // spare counts of the memory, sampled at start
