@@ -521,6 +521,42 @@ command. A result that no write takes (the memory was aborted) is withdrawn at
 the next ``ra_start``, which is the one exception to the stream rule of
 section 1.
 
+The assignments enter a four-stage pipeline, one per cycle, and the verdict of
+the last stage is used in the cycle it is formed, so a search without a
+feasible assignment ends C(Sr+Sc, Sr) + 3 cycles after ``ra_start``. The
+stages are listed in the following table.
+
+.. list-table:: hb_ra search stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - kind check, covered spills through the pointers, free rows FR and free
+       columns FC
+   * - 2
+     - row step: first uncovered row spill of each column, the first FC of
+       them take a column, the rest of their column groups take rows
+   * - 3
+     - RU against FR, column spills settled by the row step, first unsettled
+       column spill of each row, the first FR - RU of them take a row
+   * - 4
+     - the other column spills take columns, column count against FC,
+       verdict
+
+The two address compares (the columns of the row spills among themselves and
+the rows of the column spills among themselves) are made by one bank of
+SLOTS(SLOTS-1)/2 comparators. It compares the row-spill columns in the start
+cycle, whose results are held for the search, and the column-spill rows in
+every later cycle, whose results are first read by stage 3 two cycles after
+the start. The collector state does not change during the search, so both
+results stay valid for all of it.
+
+When an assignment is feasible, stage 4 gives every spill that takes a line
+and the kind of that line. These two vectors are held, and the walk takes the
+lowest remaining spill in each cycle and writes its line into the lowest free
+EMPTY slot of that kind, so it takes exactly one line per cycle.
+
 2.5 hb_rep
 ----------
 

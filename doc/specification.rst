@@ -576,9 +576,10 @@ array operation is transferred from hb_bist to the cycle in which the
 analyzer's result is registered (``ra_done``). It must not exceed
 C(Sr+Sc, Sr) + 32 cycles: 284 in the large build and 52 in the small build.
 The budget is split as follows: at most 8 cycles from the last operation to
-the collector for a word that does not wait, C(Sr+Sc, Sr) + 2 for the search,
-at most Sr+Sc for the walk, one for the result, and the rest (11 in the large
-build, 15 in the small) for words still waiting in the skid buffer. The worst
+the collector for a word that does not wait, C(Sr+Sc, Sr) + 3 for the search
+(the assignments enter a four-stage pipeline one per cycle), at most Sr+Sc for
+the walk, one for the result, and the rest (10 in the large build, 14 in the
+small) for words still waiting in the skid buffer. The worst
 case is a program whose last reads return words with Sc failing bits in rows
 that are not covered, none of which is dropped, followed by a search that
 finds no feasible assignment. The measured value of the last analyzed memory

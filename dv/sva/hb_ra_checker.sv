@@ -36,7 +36,22 @@ module hb_ra_checker #(
     input logic                                                             m_res_ready,
     input logic                                                             m_res_row,
     input logic [        ((ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS)-1:0] m_res_addr,
-    input logic                                                             m_res_last
+    input logic                                                             m_res_last,
+    // search pipeline and walk
+    input logic [                                                      1:0] state_reg,
+    input logic                                                             found,
+    input logic [                                                 SLOTS-1:0] verdict_comb,
+    input logic [                                               2*SLOTS-1:0] verdict_row_line,
+    input logic [                                               2*SLOTS-1:0] verdict_col_line,
+    input logic                                                             walking,
+    input logic [                                                 SLOTS-1:0] take,
+    input logic                                                             pick_row_line,
+    input logic [                                                 SLOTS-1:0] free_row,
+    input logic [                                                 SLOTS-1:0] free_col,
+    input logic [                                               2*SLOTS-1:0] row_line_reg,
+    input logic [                                               2*SLOTS-1:0] col_line_reg,
+    input logic [                              SLOTS*(SLOTS-1)/2-1:0] row_same,
+    input logic [                              SLOTS*(SLOTS-1)/2-1:0] col_same
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -52,12 +67,12 @@ module hb_ra_checker #(
     return result;
   endfunction
 
-  // Cycles from ra_start to ra_done. The spec allows C + 2 for the search,
+  // Cycles from ra_start to ra_done. The spec allows C + 3 for the search,
   // Sr + Sc for the walk and one for the result. A search without a feasible
-  // assignment evaluates all C assignments and answers at C + 2.
+  // assignment evaluates all C assignments and answers at C + 3.
   localparam int ASSIGNMENTS = choose(SLOTS, SPARE_ROWS);
-  localparam int BUDGET = ASSIGNMENTS + 2 + SLOTS + 1;
-  localparam int EXHAUSTED = ASSIGNMENTS + 2;
+  localparam int BUDGET = ASSIGNMENTS + 3 + SLOTS + 1;
+  localparam int EXHAUSTED = ASSIGNMENTS + 3;
 
   // ------------------------------------------------------------ run tracking
   logic        running_q;
@@ -152,6 +167,88 @@ module hb_ra_checker #(
         |-> int'(cspill_ptr[slot*SLOT_BITS+:SLOT_BITS]) < SLOTS);
   end
 
+  // ------------------------------------------------------------ search pipeline
+  // The pair compares are held from the cycle after the start (row spills)
+  // and from two cycles after it (column spills) for the rest of the search.
+  logic [SLOTS*(SLOTS-1)/2-1:0] row_same_held;
+  logic [SLOTS*(SLOTS-1)/2-1:0] col_same_held;
+  logic [SLOTS-1:0]             empty_slots;
+  int                           pair;
+
+  always_comb begin
+    pair = 0;
+    for (int i = 1; i < SLOTS; i++) begin
+      for (int k = 0; k < i; k++) begin
+        row_same_held[pair] = rspill_col[i*COL_BITS+:COL_BITS] == rspill_col[k*COL_BITS+:COL_BITS];
+        col_same_held[pair] = cspill_row[i*ROW_BITS+:ROW_BITS] == cspill_row[k*ROW_BITS+:ROW_BITS];
+        pair++;
+      end
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      empty_slots[k] = slot_kind[k*HB_KIND_BITS+:HB_KIND_BITS] == KIND_EMPTY;
+    end
+  end
+
+  a_row_pairs_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q && !aborted_q && !ra_start && elapsed_q >= 1 |-> row_same == row_same_held);
+
+  a_col_pairs_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q && !aborted_q && !ra_start && elapsed_q >= 2 |-> col_same == col_same_held);
+
+  // The steps of the winning assignment name each spill at most once, only
+  // valid spills, and never more lines of a kind than it has free.
+  a_lines_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found |-> (verdict_row_line & verdict_col_line) == '0);
+
+  a_lines_on_spills :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found |-> ((verdict_row_line | verdict_col_line) & ~{cspill_valid, rspill_valid}) == '0);
+
+  a_rows_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found |-> $countones(verdict_row_line) <= $countones(empty_slots & verdict_comb));
+
+  a_cols_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found |-> $countones(verdict_col_line) <= $countones(empty_slots & ~verdict_comb));
+
+  // The walk takes one line in each of its cycles, from a free slot of the
+  // kind, and ends when the lines of the steps are taken.
+  a_walk_takes_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walking |-> $onehot(take) && (row_line_reg | col_line_reg) != '0);
+
+  a_walk_kind_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walking |-> (pick_row_line ? (take & ~free_row) : (take & ~free_col)) == '0);
+
+  a_walk_no_extra_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !walking |-> take == '0);
+
+  a_walk_length :
+  assert property (@(posedge clk) disable iff (!rst_n || ra_abort)
+      found |=> walking [* 0: SLOTS] ##1 !walking && (row_line_reg | col_line_reg) == '0);
+
+  // NONE and WEAK slots hold an entry index, which the result decodes from
+  // the low bits only
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_entry
+    a_row_entry_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_q && (slot_kind[slot*HB_KIND_BITS+:HB_KIND_BITS] == KIND_NONE_R ||
+                      slot_kind[slot*HB_KIND_BITS+:HB_KIND_BITS] == KIND_WEAK_R)
+        |-> int'(slot_row[slot*ROW_BITS+:ROW_BITS]) < SPARE_ROWS);
+
+    a_col_entry_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_q && (slot_kind[slot*HB_KIND_BITS+:HB_KIND_BITS] == KIND_NONE_C ||
+                      slot_kind[slot*HB_KIND_BITS+:HB_KIND_BITS] == KIND_WEAK_C)
+        |-> int'(slot_col[slot*COL_BITS+:COL_BITS]) < SPARE_COLS);
+  end
+
   // ------------------------------------------------------------ result
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,4 +297,8 @@ bind hb_ra hb_ra_checker #(
     .MEMORIES  (MEMORIES),
     .ROW_BITS  (ROW_BITS),
     .COL_BITS  (COL_BITS)
-) u_hb_ra_checker (.*);
+) u_hb_ra_checker (
+    .row_same(u_eval.row_same_reg),
+    .col_same(u_eval.col_same_reg),
+    .*
+);

@@ -53,6 +53,9 @@ module hb_ra #(
   localparam integer SLOT_BITS = $clog2(SLOTS);
   localparam integer LINE_BITS = (ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS;
   localparam integer SPILLS = 2 * SLOTS;
+  // NONE and WEAK slots hold a spare entry index in their address field
+  localparam integer ENTRY_BITS = (SPARE_ROWS > SPARE_COLS) ? $clog2(SPARE_ROWS) :
+      (SPARE_COLS > 1) ? $clog2(SPARE_COLS) : 1;
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_SEARCH = 2'd1;
@@ -125,8 +128,8 @@ module hb_ra #(
   wire             verdict_last;
   wire             verdict_feasible;
   wire [SLOTS-1:0] verdict_comb;
-  wire [SLOTS-1:0] verdict_uncovered_row;
-  wire [SLOTS-1:0] verdict_uncovered_col;
+  wire [SPILLS-1:0] verdict_row_line;
+  wire [SPILLS-1:0] verdict_col_line;
 
   wire             searching = (state_reg == STATE_SEARCH) && !abort_now;
   wire             found = searching && verdict_valid && verdict_feasible;
@@ -145,63 +148,77 @@ module hb_ra #(
 
   hb_ra_eval #(
       .SLOTS    (SLOTS),
-      .SLOT_BITS(SLOT_BITS)
+      .SLOT_BITS(SLOT_BITS),
+      .ROWS     (SPARE_ROWS),
+      .COLS     (SPARE_COLS),
+      .ROW_BITS (ROW_BITS),
+      .COL_BITS (COL_BITS)
   ) u_eval (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .eval_valid          (feeding),
-      .eval_last           (comb_last),
-      .eval_comb           (comb),
-      .eval_flush          (found || abort_now),
-      .slot_kind           (slot_kind),
-      .rspill_valid        (rspill_valid),
-      .rspill_ptr_valid    (rspill_ptr_valid),
-      .rspill_ptr          (rspill_ptr),
-      .cspill_valid        (cspill_valid),
-      .cspill_ptr_valid    (cspill_ptr_valid),
-      .cspill_ptr          (cspill_ptr),
-      .result_valid        (verdict_valid),
-      .result_last         (verdict_last),
-      .result_feasible     (verdict_feasible),
-      .result_comb         (verdict_comb),
-      .result_uncovered_row(verdict_uncovered_row),
-      .result_uncovered_col(verdict_uncovered_col)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eval_start      (start_now),
+      .eval_valid      (feeding),
+      .eval_last       (comb_last),
+      .eval_comb       (comb),
+      .eval_flush      (found || abort_now),
+      .slot_kind       (slot_kind),
+      .rspill_valid    (rspill_valid),
+      .rspill_col      (rspill_col),
+      .rspill_ptr_valid(rspill_ptr_valid),
+      .rspill_ptr      (rspill_ptr),
+      .cspill_valid    (cspill_valid),
+      .cspill_row      (cspill_row),
+      .cspill_ptr_valid(cspill_ptr_valid),
+      .cspill_ptr      (cspill_ptr),
+      .result_valid    (verdict_valid),
+      .result_last     (verdict_last),
+      .result_feasible (verdict_feasible),
+      .result_comb     (verdict_comb),
+      .result_row_line (verdict_row_line),
+      .result_col_line (verdict_col_line)
   );
 
-  // ------------------------------------------------------------ walk select
-  // The next uncovered spill is picked one cycle ahead of its allocation, so
-  // the priority pick and the address mux stay off the allocation loop.
-  reg     [  SPILLS-1:0] pending_reg;
-  reg     [  SPILLS-1:0] pending_next;
-  reg                    pick_valid_reg;
-  reg                    pick_last_reg;
-  reg                    pick_row_spill_reg;
-  reg     [ROW_BITS-1:0] pick_row_reg;
-  reg     [COL_BITS-1:0] pick_col_reg;
+  // ------------------------------------------------------------ walk
+  // The winning assignment's steps name every spill that takes a line and
+  // its kind, so the walk takes one line per cycle in spill order and never
+  // visits a skipped spill. Spill k < SLOTS is the row spill of slot k, the
+  // others are column spills.
+  reg  [   SPILLS-1:0] row_line_reg;
+  reg  [   SPILLS-1:0] row_line_next;
+  reg  [   SPILLS-1:0] col_line_reg;
+  reg  [   SPILLS-1:0] col_line_next;
 
-  reg     [  SPILLS-1:0] pick_source;
-  reg     [  SPILLS-1:0] pick;
-  reg     [ROW_BITS-1:0] pick_row;
-  reg     [COL_BITS-1:0] pick_col;
-  reg                    pick_enable;
-  integer                pick_slot;
-  integer                walk_slot;
-  integer                final_slot;
-  integer                table_slot;
-  integer                head_slot;
+  reg  [   SPILLS-1:0] pick;
+  reg                  pick_row_line;
+  reg  [ ROW_BITS-1:0] pick_row;
+  reg  [ COL_BITS-1:0] pick_col;
+  integer              pick_slot;
+  integer              final_slot;
+  integer              table_slot;
+  integer              head_slot;
+
+  reg  [    SLOTS-1:0] line_valid_reg;
+  reg  [    SLOTS-1:0] line_valid_next;
+  reg  [SLOTS*LINE_BITS-1:0] line_addr_reg;
+  reg  [SLOTS*LINE_BITS-1:0] line_addr_next;
+
+  reg  [    SLOTS-1:0] empty;
+  reg  [    SLOTS-1:0] free_row;
+  reg  [    SLOTS-1:0] free_col;
+  reg  [    SLOTS-1:0] take;
+  reg  [LINE_BITS-1:0] take_addr;
+  wire                 walking = (state_reg == STATE_WALK) && !abort_now;
+  wire                 walk_end = ~|((row_line_reg | col_line_reg) & ~pick);
 
   always @* begin
-    if (found) begin
-      pick_source = {verdict_uncovered_col, verdict_uncovered_row};
-    end else begin
-      pick_source = pending_reg;
-    end
-    pick_enable = (found || (state_reg == STATE_WALK)) && !abort_now;
-    pick = lowest_spill(pick_source);
+    pick = lowest_spill(row_line_reg | col_line_reg);
+    pick_row_line = |(pick & row_line_reg);
 
+    // a row spill takes its row or its column, a column spill likewise
     pick_row = {ROW_BITS{1'b0}};
     pick_col = {COL_BITS{1'b0}};
     for (pick_slot = 0; pick_slot < SLOTS; pick_slot = pick_slot + 1) begin
+      empty[pick_slot] = (slot_kind[pick_slot*HB_KIND_BITS+:HB_KIND_BITS] == KIND_EMPTY);
       pick_row = pick_row
                | (slot_row[pick_slot*ROW_BITS+:ROW_BITS] & {ROW_BITS{pick[pick_slot]}})
                | (cspill_row[pick_slot*ROW_BITS+:ROW_BITS] & {ROW_BITS{pick[SLOTS+pick_slot]}});
@@ -210,67 +227,33 @@ module hb_ra #(
                | (slot_col[pick_slot*COL_BITS+:COL_BITS] & {COL_BITS{pick[SLOTS+pick_slot]}});
     end
 
-    pending_next = pick_enable ? (pick_source & ~pick) : {SPILLS{1'b0}};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_reg        <= {SPILLS{1'b0}};
-      pick_valid_reg     <= 1'b0;
-      pick_last_reg      <= 1'b0;
-      pick_row_spill_reg <= 1'b0;
-      pick_row_reg       <= {ROW_BITS{1'b0}};
-      pick_col_reg       <= {COL_BITS{1'b0}};
-    end else begin
-      pending_reg        <= pending_next;
-      pick_valid_reg     <= pick_enable && |pick_source;
-      pick_last_reg      <= ~|pending_next;
-      pick_row_spill_reg <= |pick[SLOTS-1:0];
-      pick_row_reg       <= pick_row;
-      pick_col_reg       <= pick_col;
-    end
-  end
-
-  // ------------------------------------------------------------ walk allocate
-  // EMPTY slots take the lines of the walk. After the walk the same table
-  // holds the final line of every slot for the result stream.
-  reg  [          SLOTS-1:0] line_valid_reg;
-  reg  [          SLOTS-1:0] line_valid_next;
-  reg  [SLOTS*LINE_BITS-1:0] line_addr_reg;
-  reg  [SLOTS*LINE_BITS-1:0] line_addr_next;
-
-  reg  [          SLOTS-1:0] empty;
-  reg  [          SLOTS-1:0] free_row;
-  reg  [          SLOTS-1:0] free_col;
-  reg                        on_taken_line;
-  reg  [          SLOTS-1:0] take;
-  reg  [      LINE_BITS-1:0] take_addr;
-  wire                       allocating = (state_reg == STATE_WALK) && pick_valid_reg && !abort_now;
-
-  always @* begin
-    on_taken_line = 1'b0;
-    for (walk_slot = 0; walk_slot < SLOTS; walk_slot = walk_slot + 1) begin
-      empty[walk_slot] = (slot_kind[walk_slot*HB_KIND_BITS+:HB_KIND_BITS] == KIND_EMPTY);
-      on_taken_line = on_taken_line
-                    | (line_valid_reg[walk_slot] && winner_reg[walk_slot]
-                       && (line_addr_reg[walk_slot*LINE_BITS+:ROW_BITS] == pick_row_reg))
-                    | (line_valid_reg[walk_slot] && !winner_reg[walk_slot]
-                       && (line_addr_reg[walk_slot*LINE_BITS+:COL_BITS] == pick_col_reg));
-    end
+    // the lowest free slot of the kind takes the line
     free_row = empty & winner_reg & ~line_valid_reg;
     free_col = empty & ~winner_reg & ~line_valid_reg;
-
-    // a row spill prefers its column, a column spill its row
-    if (pick_row_spill_reg ? |free_col : ~|free_row) begin
-      take      = lowest_slot(free_col);
-      take_addr = widen_col(pick_col_reg);
-    end else begin
+    if (pick_row_line) begin
       take      = lowest_slot(free_row);
-      take_addr = widen_row(pick_row_reg);
+      take_addr = widen_row(pick_row);
+    end else begin
+      take      = lowest_slot(free_col);
+      take_addr = widen_col(pick_col);
     end
-    if (!allocating || on_taken_line) begin
+    if (!walking) begin
       take = {SLOTS{1'b0}};
     end
+
+    if (found) begin
+      row_line_next = verdict_row_line;
+      col_line_next = verdict_col_line;
+    end else begin
+      row_line_next = row_line_reg & ~pick;
+      col_line_next = col_line_reg & ~pick;
+    end
+  end
+
+  // loaded when the search finds its assignment, read only in the walk
+  always @(posedge clk) begin
+    row_line_reg <= row_line_next;
+    col_line_reg <= col_line_next;
   end
 
   // ------------------------------------------------------------ final lines
@@ -297,13 +280,13 @@ module hb_ra #(
 
       for (entry = 0; entry < SPARE_ROWS; entry = entry + 1) begin
         unusable_row[entry] = unusable_row[entry]
-                            | ((slot_row[final_slot*ROW_BITS+:ROW_BITS] == entry[ROW_BITS-1:0])
+                            | ((slot_row[final_slot*ROW_BITS+:ENTRY_BITS] == entry[ENTRY_BITS-1:0])
                                && (kind == KIND_NONE_R
                                    || (kind == KIND_WEAK_R && winner_reg[final_slot])));
       end
       for (entry = 0; entry < SPARE_COLS; entry = entry + 1) begin
         unusable_col[entry] = unusable_col[entry]
-                            | ((slot_col[final_slot*COL_BITS+:COL_BITS] == entry[COL_BITS-1:0])
+                            | ((slot_col[final_slot*COL_BITS+:ENTRY_BITS] == entry[ENTRY_BITS-1:0])
                                && (kind == KIND_NONE_C
                                    || (kind == KIND_WEAK_C && !winner_reg[final_slot])));
       end
@@ -311,29 +294,25 @@ module hb_ra #(
   end
 
   // ------------------------------------------------------------ line table
-  reg [SLOTS*LINE_BITS-1:0] final_addr;
-
+  // A slot that is not EMPTY gets its final line as soon as the assignment
+  // is found, and an EMPTY slot the line the walk gives it, so the table
+  // already holds every final address when the result is published.
   always @* begin
-    for (table_slot = 0; table_slot < SLOTS; table_slot = table_slot + 1) begin
-      if (empty[table_slot]) begin
-        final_addr[table_slot*LINE_BITS+:LINE_BITS] =
-            line_addr_reg[table_slot*LINE_BITS+:LINE_BITS];
-      end else if (winner_reg[table_slot]) begin
-        final_addr[table_slot*LINE_BITS+:LINE_BITS] =
-            widen_row(slot_row[table_slot*ROW_BITS+:ROW_BITS]);
-      end else begin
-        final_addr[table_slot*LINE_BITS+:LINE_BITS] =
-            widen_col(slot_col[table_slot*COL_BITS+:COL_BITS]);
-      end
-    end
-
     line_valid_next = line_valid_reg;
     line_addr_next  = line_addr_reg;
-    if (found || start_now) begin
+    if (start_now) begin
       line_valid_next = {SLOTS{1'b0}};
+    end else if (found) begin
+      line_valid_next = {SLOTS{1'b0}};
+      for (table_slot = 0; table_slot < SLOTS; table_slot = table_slot + 1) begin
+        if (!empty[table_slot]) begin
+          line_addr_next[table_slot*LINE_BITS+:LINE_BITS] = verdict_comb[table_slot] ?
+              widen_row(slot_row[table_slot*ROW_BITS+:ROW_BITS]) :
+              widen_col(slot_col[table_slot*COL_BITS+:COL_BITS]);
+        end
+      end
     end else if (state_reg == STATE_RESULT && !abort_now) begin
       line_valid_next = final_valid;
-      line_addr_next  = final_addr;
     end else begin
       line_valid_next = line_valid_reg | take;
       for (table_slot = 0; table_slot < SLOTS; table_slot = table_slot + 1) begin
@@ -347,11 +326,13 @@ module hb_ra #(
   always @(posedge clk) begin
     if (!rst_n) begin
       line_valid_reg <= {SLOTS{1'b0}};
-      line_addr_reg  <= {(SLOTS * LINE_BITS) {1'b0}};
     end else begin
       line_valid_reg <= line_valid_next;
-      line_addr_reg  <= line_addr_next;
     end
+  end
+
+  always @(posedge clk) begin
+    line_addr_reg <= line_addr_next;
   end
 
   // ------------------------------------------------------------ control
@@ -378,7 +359,7 @@ module hb_ra #(
           if (found) begin
             feed_next   = 1'b0;
             winner_next = verdict_comb;
-            if (|{verdict_uncovered_col, verdict_uncovered_row}) begin
+            if (|{verdict_col_line, verdict_row_line}) begin
               state_next = STATE_WALK;
             end else begin
               state_next = STATE_RESULT;
@@ -388,7 +369,7 @@ module hb_ra #(
           end
         end
         STATE_WALK: begin
-          if (pick_valid_reg && pick_last_reg) begin
+          if (walk_end) begin
             state_next = STATE_RESULT;
           end
         end
@@ -401,14 +382,16 @@ module hb_ra #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg  <= STATE_IDLE;
-      feed_reg   <= 1'b0;
-      winner_reg <= {SLOTS{1'b0}};
+      state_reg <= STATE_IDLE;
+      feed_reg  <= 1'b0;
     end else begin
-      state_reg  <= state_next;
-      feed_reg   <= feed_next;
-      winner_reg <= winner_next;
+      state_reg <= state_next;
+      feed_reg  <= feed_next;
     end
+  end
+
+  always @(posedge clk) begin
+    winner_reg <= winner_next;
   end
 
   // ------------------------------------------------------------ result
@@ -422,24 +405,29 @@ module hb_ra #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_reg         <= 1'b0;
-      repairable_reg   <= 1'b0;
-      has_new_reg      <= 1'b0;
-      unusable_row_reg <= {SPARE_ROWS{1'b0}};
-      unusable_col_reg <= {SPARE_COLS{1'b0}};
+      done_reg       <= 1'b0;
+      repairable_reg <= 1'b0;
+      has_new_reg    <= 1'b0;
     end else begin
       done_reg <= publish || exhausted || abort_now;
       if (publish) begin
-        repairable_reg   <= 1'b1;
-        has_new_reg      <= |final_valid;
-        unusable_row_reg <= unusable_row;
-        unusable_col_reg <= unusable_col;
+        repairable_reg <= 1'b1;
+        has_new_reg    <= |final_valid;
       end else if (exhausted || abort_now || start_now) begin
-        repairable_reg   <= 1'b0;
-        has_new_reg      <= 1'b0;
-        unusable_row_reg <= {SPARE_ROWS{1'b0}};
-        unusable_col_reg <= {SPARE_COLS{1'b0}};
+        repairable_reg <= 1'b0;
+        has_new_reg    <= 1'b0;
       end
+    end
+  end
+
+  // entries are read only after ra_done
+  always @(posedge clk) begin
+    if (publish) begin
+      unusable_row_reg <= unusable_row;
+      unusable_col_reg <= unusable_col;
+    end else if (exhausted || abort_now || start_now) begin
+      unusable_row_reg <= {SPARE_ROWS{1'b0}};
+      unusable_col_reg <= {SPARE_COLS{1'b0}};
     end
   end
 
@@ -453,7 +441,6 @@ module hb_ra #(
   reg  [          SLOTS-1:0] queue_reg;
 
   reg  [          SLOTS-1:0] queue_source;
-  reg  [SLOTS*LINE_BITS-1:0] addr_source;
   reg                        load;
   reg  [          SLOTS-1:0] head;
   reg  [      LINE_BITS-1:0] head_addr;
@@ -462,38 +449,34 @@ module hb_ra #(
   always @* begin
     if (publish) begin
       queue_source = final_valid;
-      addr_source  = final_addr;
       load         = 1'b1;
     end else begin
       queue_source = queue_reg;
-      addr_source  = line_addr_reg;
       load         = taken;
     end
     head = lowest_slot(queue_source);
     head_addr = {LINE_BITS{1'b0}};
     for (head_slot = 0; head_slot < SLOTS; head_slot = head_slot + 1) begin
       head_addr = head_addr
-                | (addr_source[head_slot*LINE_BITS+:LINE_BITS] & {LINE_BITS{head[head_slot]}});
+                | (line_addr_reg[head_slot*LINE_BITS+:LINE_BITS] & {LINE_BITS{head[head_slot]}});
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || start_now || abort_now) begin
       stream_valid_reg <= 1'b0;
-      stream_row_reg   <= 1'b0;
-      stream_addr_reg  <= {LINE_BITS{1'b0}};
-      stream_last_reg  <= 1'b0;
-      queue_reg        <= {SLOTS{1'b0}};
-    end else if (start_now || abort_now) begin
-      stream_valid_reg <= 1'b0;
-      stream_last_reg  <= 1'b0;
-      queue_reg        <= {SLOTS{1'b0}};
     end else if (load) begin
       stream_valid_reg <= |queue_source;
-      stream_row_reg   <= |(head & winner_reg);
-      stream_addr_reg  <= head_addr;
-      stream_last_reg  <= ~|(queue_source & ~head);
-      queue_reg        <= queue_source & ~head;
+    end
+  end
+
+  // beat payload and queue, read only while the stream is valid
+  always @(posedge clk) begin
+    if (load) begin
+      stream_row_reg  <= |(head & winner_reg);
+      stream_addr_reg <= head_addr;
+      stream_last_reg <= ~|(queue_source & ~head);
+      queue_reg       <= queue_source & ~head;
     end
   end
 
