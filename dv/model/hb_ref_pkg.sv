@@ -20,6 +20,25 @@ package hb_ref_pkg;
   localparam int HB_REF_MEMORIES = 16;
   localparam int HB_REF_NO_SLOT = -1;
 
+  // Ways in which a spill of the walk meets a shared line
+  localparam int HB_REF_SHARE_COLUMN = 0;  // row spill on a column a row spill took
+  localparam int HB_REF_SHARE_ROW = 1;  // column spill on a row a column spill took
+  localparam int HB_REF_SHARE_CROSS_COLUMN = 2;  // column spill on a column a row spill took
+  localparam int HB_REF_SHARE_CROSS_ROW = 3;  // column spill on a row a row spill took
+  localparam int HB_REF_SHARE_EXHAUSTED = 4;  // spill takes the other kind though it shares
+  localparam int HB_REF_SHARES = 5;
+
+  function automatic string share_name(int share);
+    case (share)
+      HB_REF_SHARE_COLUMN:       return "column";
+      HB_REF_SHARE_ROW:          return "row";
+      HB_REF_SHARE_CROSS_COLUMN: return "cross column";
+      HB_REF_SHARE_CROSS_ROW:    return "cross row";
+      HB_REF_SHARE_EXHAUSTED:    return "exhausted";
+      default:                   return $sformatf("SHARE%0d", share);
+    endcase
+  endfunction
+
   function automatic string kind_name(int kind);
     case (kind)
       KIND_EMPTY:   return "EMPTY";
@@ -668,8 +687,7 @@ package hb_ref_pkg;
       if (i != HB_REF_NO_SLOT && !rspill_valid[i]) begin
         rspill_valid[i] = 1'b1;
         rspill_col[i] = c;
-        rspill_ptr_valid[i] = j != HB_REF_NO_SLOT &&
-            (slot_kind[j] == KIND_PIVOT || slot_kind[j] == KIND_WEAK_R);
+        rspill_ptr_valid[i] = j != HB_REF_NO_SLOT;
         rspill_ptr[i] = rspill_ptr_valid[i] ? j : 0;
         return;
       end
@@ -678,8 +696,7 @@ package hb_ref_pkg;
       if (j != HB_REF_NO_SLOT && !cspill_valid[j]) begin
         cspill_valid[j] = 1'b1;
         cspill_row[j] = r;
-        cspill_ptr_valid[j] = i != HB_REF_NO_SLOT &&
-            (slot_kind[i] == KIND_PIVOT || slot_kind[i] == KIND_WEAK_C);
+        cspill_ptr_valid[j] = i != HB_REF_NO_SLOT;
         cspill_ptr[j] = cspill_ptr_valid[j] ? i : 0;
         return;
       end
@@ -1024,7 +1041,16 @@ package hb_ref_pkg;
     bit found;
     int assignment;
     int visited;
-    bit walk_error;
+    int form_mismatches;  // assignments on which the closed form and the walk differ
+
+    // lines the walk placed in EMPTY slots, and whether a row spill took it
+    bit walk_taken[];
+    bit walk_row[];
+    int walk_addr[];
+    bit walk_by_row_spill[];
+
+    // spills of the last walk that met a shared line, by HB_REF_SHARE code
+    int shared[HB_REF_SHARES];
 
     bit final_valid[];
     bit final_row[];
@@ -1050,6 +1076,10 @@ package hb_ref_pkg;
       final_valid = new[slots];
       final_row   = new[slots];
       final_addr  = new[slots];
+      walk_taken  = new[slots];
+      walk_row    = new[slots];
+      walk_addr   = new[slots];
+      walk_by_row_spill = new[slots];
     endfunction
 
     function bit rejected(hb_ref_collector fc, int a);
@@ -1069,26 +1099,159 @@ package hb_ref_pkg;
       return !a[k] || (fc.cspill_ptr_valid[k] && a[fc.cspill_ptr[k]]);
     endfunction
 
-    function bit feasible(hb_ref_collector fc, int a);
-      int uncovered = 0;
-      int free_lines = 0;
-      for (int k = 0; k < slots; k++) begin
-        if (fc.slot_kind[k] == KIND_EMPTY) free_lines++;
-        if (fc.rspill_valid[k] && !rspill_covered(fc, a, k)) uncovered++;
-        if (fc.cspill_valid[k] && !cspill_covered(fc, a, k)) uncovered++;
+    // ------------------------------------------------------------------ walk
+    // Row spills of every slot, then column spills. A spill on a line the
+    // walk already took is skipped. A row spill takes a free column at its
+    // column, else a free row at its row, and a column spill the reverse.
+    // Returns 0 when a spill finds neither.
+    function bit walk(hb_ref_collector fc, int a);
+      for (int k = 0; k < slots; k++) walk_taken[k] = 1'b0;
+      foreach (shared[n]) shared[n] = 0;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = 0; k < slots; k++) begin
+          int r;
+          int c;
+          int skip;
+          int take;
+          skip = -1;
+          take = HB_REF_NO_SLOT;
+          if (pass == 0) begin
+            if (!fc.rspill_valid[k] || rspill_covered(fc, a, k)) continue;
+            r = fc.slot_row[k];
+            c = fc.rspill_col[k];
+          end else begin
+            if (!fc.cspill_valid[k] || cspill_covered(fc, a, k)) continue;
+            r = fc.cspill_row[k];
+            c = fc.slot_col[k];
+          end
+          for (int t = 0; t < slots; t++) begin
+            if (walk_taken[t] && (walk_row[t] ? walk_addr[t] == r : walk_addr[t] == c)) skip = t;
+          end
+          if (skip >= 0) begin
+            if (pass == 0) shared[HB_REF_SHARE_COLUMN]++;
+            else if (!walk_by_row_spill[skip])
+              shared[HB_REF_SHARE_ROW]++;
+            else if (walk_row[skip]) shared[HB_REF_SHARE_CROSS_ROW]++;
+            else shared[HB_REF_SHARE_CROSS_COLUMN]++;
+            continue;
+          end
+
+          for (int attempt = 0; attempt < 2 && take == HB_REF_NO_SLOT; attempt++) begin
+            bit as_row = (pass == 1) ^ (attempt == 1);
+            for (int t = 0; t < slots; t++) begin
+              if (fc.slot_kind[t] == KIND_EMPTY && !walk_taken[t] && a[t] == as_row) begin
+                take = t;
+                break;
+              end
+            end
+            if (take != HB_REF_NO_SLOT) begin
+              walk_taken[take]        = 1'b1;
+              walk_row[take]          = as_row;
+              walk_addr[take]         = as_row ? r : c;
+              walk_by_row_spill[take] = pass == 0;
+              if (attempt == 1 && shares_own_line(fc, a, pass == 0, k))
+                shared[HB_REF_SHARE_EXHAUSTED]++;
+            end
+          end
+          if (take == HB_REF_NO_SLOT) return 1'b0;
+        end
       end
-      return uncovered <= free_lines;
+      return 1'b1;
+    endfunction
+
+    // Another uncovered spill of the same kind lies on the line that this
+    // spill would take first.
+    function bit shares_own_line(hb_ref_collector fc, int a, bit row_spill, int k);
+      for (int m = 0; m < slots; m++) begin
+        if (m == k) continue;
+        if (row_spill && fc.rspill_valid[m] && !rspill_covered(fc, a, m) &&
+            fc.rspill_col[m] == fc.rspill_col[k])
+          return 1'b1;
+        if (!row_spill && fc.cspill_valid[m] && !cspill_covered(fc, a, m) &&
+            fc.cspill_row[m] == fc.cspill_row[k])
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // ----------------------------------------------------------- closed form
+    // The row and column steps, evaluated the way the hardware does: spills
+    // of one kind meet by address, and a row spill meets a column spill only
+    // through a pointer.
+    function bit closed_form(hb_ref_collector fc, int a);
+      int free_rows = 0;
+      int free_cols = 0;
+      int row_group [];  // group of each uncovered row spill, -1 for none
+      int col_group [];
+      bit group_col [];  // row-spill group takes a column
+      bit settled   [];
+      int groups = 0;
+      int rows_used = 0;
+      int cols_used;
+      int rows_left;
+
+      row_group = new[slots];
+      col_group = new[slots];
+      group_col = new[slots];
+      settled   = new[slots];
+      for (int k = 0; k < slots; k++) begin
+        if (fc.slot_kind[k] == KIND_EMPTY) begin
+          if (a[k]) free_rows++;
+          else free_cols++;
+        end
+      end
+
+      // row step
+      for (int k = 0; k < slots; k++) begin
+        row_group[k] = -1;
+        if (!fc.rspill_valid[k] || rspill_covered(fc, a, k)) continue;
+        for (int m = 0; m < k && row_group[k] < 0; m++) begin
+          if (row_group[m] >= 0 && fc.rspill_col[m] == fc.rspill_col[k]) row_group[k] = row_group[m];
+        end
+        if (row_group[k] < 0) begin
+          row_group[k]      = groups;
+          group_col[groups] = groups < free_cols;
+          groups++;
+        end
+        if (!group_col[row_group[k]]) rows_used++;
+      end
+      if (rows_used > free_rows) return 1'b0;
+      cols_used = groups < free_cols ? groups : free_cols;
+
+      // column step
+      for (int j = 0; j < slots; j++) begin
+        settled[j] = 1'b0;
+        if (!fc.cspill_valid[j] || cspill_covered(fc, a, j)) continue;
+        for (int i = 0; i < slots; i++) begin
+          if (row_group[i] < 0) continue;
+          if (group_col[row_group[i]] && fc.rspill_ptr_valid[i] && fc.rspill_ptr[i] == j)
+            settled[j] = 1'b1;
+          if (!group_col[row_group[i]] && fc.cspill_ptr_valid[j] && fc.cspill_ptr[j] == i)
+            settled[j] = 1'b1;
+        end
+      end
+      groups    = 0;
+      rows_left = free_rows - rows_used;
+      for (int j = 0; j < slots; j++) begin
+        col_group[j] = -1;
+        if (!fc.cspill_valid[j] || cspill_covered(fc, a, j) || settled[j]) continue;
+        for (int m = 0; m < j && col_group[j] < 0; m++) begin
+          if (col_group[m] >= 0 && fc.cspill_row[m] == fc.cspill_row[j]) col_group[j] = col_group[m];
+        end
+        if (col_group[j] < 0) begin
+          col_group[j] = groups;
+          groups++;
+        end
+        if (col_group[j] >= rows_left) cols_used++;
+      end
+      return cols_used <= free_cols;
     endfunction
 
     function void run(hb_ref_collector fc);
-      bit walk_taken[];
-      bit walk_row  [];
-      int walk_addr [];
-
-      found      = 1'b0;
-      assignment = 0;
-      visited    = 0;
-      walk_error = 1'b0;
+      found           = 1'b0;
+      assignment      = 0;
+      visited         = 0;
+      form_mismatches = 0;
       line_row.delete();
       line_addr.delete();
       line_slot.delete();
@@ -1098,64 +1261,19 @@ package hb_ref_pkg;
 
       // search
       for (int a = 0; a < (1 << slots); a++) begin
+        bit by_walk;
         if ($countones(a) != Sr) continue;
         visited++;
         if (rejected(fc, a)) continue;
-        if (feasible(fc, a)) begin
+        by_walk = walk(fc, a);
+        if (by_walk != closed_form(fc, a)) form_mismatches++;
+        if (by_walk) begin
           found      = 1'b1;
           assignment = a;
           break;
         end
       end
       if (!found) return;
-
-      // walk
-      walk_taken = new[slots];
-      walk_row   = new[slots];
-      walk_addr  = new[slots];
-      for (int k = 0; k < slots; k++) walk_taken[k] = 1'b0;
-      for (int pass = 0; pass < 2; pass++) begin
-        for (int k = 0; k < slots; k++) begin
-          int r;
-          int c;
-          bit want_row;
-          bit skip;
-          int take;
-          skip = 1'b0;
-          take = HB_REF_NO_SLOT;
-          if (pass == 0) begin
-            if (!fc.rspill_valid[k] || rspill_covered(fc, assignment, k)) continue;
-            r = fc.slot_row[k];
-            c = fc.rspill_col[k];
-          end else begin
-            if (!fc.cspill_valid[k] || cspill_covered(fc, assignment, k)) continue;
-            r = fc.cspill_row[k];
-            c = fc.slot_col[k];
-          end
-          for (int t = 0; t < slots; t++) begin
-            if (walk_taken[t] && (walk_row[t] ? walk_addr[t] == r : walk_addr[t] == c)) skip = 1'b1;
-          end
-          if (skip) continue;
-
-          // a row spill prefers a column, a column spill a row
-          want_row = pass == 1;
-          for (int attempt = 0; attempt < 2 && take == HB_REF_NO_SLOT; attempt++) begin
-            bit as_row = attempt == 0 ? want_row : !want_row;
-            for (int t = 0; t < slots; t++) begin
-              if (fc.slot_kind[t] == KIND_EMPTY && !walk_taken[t] && assignment[t] == as_row) begin
-                take = t;
-                break;
-              end
-            end
-            if (take != HB_REF_NO_SLOT) begin
-              walk_taken[take] = 1'b1;
-              walk_row[take]   = as_row;
-              walk_addr[take]  = as_row ? r : c;
-            end
-          end
-          if (take == HB_REF_NO_SLOT) walk_error = 1'b1;
-        end
-      end
 
       // final lines
       for (int k = 0; k < slots; k++) begin
@@ -1450,12 +1568,14 @@ package hb_ref_pkg;
         return;
       end
       ra.run(fc);
+      if (ra.form_mismatches > 0)
+        errors.push_back($sformatf("closed form and walk differ on %0d assignments",
+                                   ra.form_mismatches));
       if (!ra.found) begin
         state  = RES_UNREPAIRABLE;
         reason = WHY_NO_SOLUTION;
         return;
       end
-      if (ra.walk_error) errors.push_back("walk ran out of free lines");
       if (!ra.write(sr_m, sc_m, cap_row_en, cap_row_addr, cap_col_en, cap_col_addr))
         errors.push_back("new lines exceed the free usable entries");
       line_row     = ra.line_row;

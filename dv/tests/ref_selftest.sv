@@ -256,8 +256,50 @@ module ref_selftest;
       check(ra.assignment == assignment, $sformatf(
             "%s: assignment %0d, expected %0d", what, ra.assignment, assignment));
       check_text(lines_text(ra), lines, {what, " lines"});
-      check(!ra.walk_error, {what, ": walk error"});
     end
+    check(ra.form_mismatches == 0, {what, ": closed form and walk differ"});
+  endfunction
+
+  // The walk of the taken assignment meets exactly these shared lines.
+  function automatic void expect_shared(hb_ref_collector fc, int column, int row,
+                                        int cross_column, int cross_row, int exhausted,
+                                        string what);
+    hb_ref_analyzer ra = new(fc.Sr, fc.Sc);
+    int             want[HB_REF_SHARES] = '{column, row, cross_column, cross_row, exhausted};
+    ra.run(fc);
+    for (int n = 0; n < HB_REF_SHARES; n++)
+      check(ra.shared[n] == want[n], $sformatf(
+            "%s: %0d spills met a shared %s line, expected %0d", what, ra.shared[n],
+            share_name(n), want[n]));
+  endfunction
+
+  // Feasible by counting every uncovered spill as a line of its own
+  function automatic bit count_rule_at(hb_ref_collector fc, int a);
+    hb_ref_analyzer ra = new(fc.Sr, fc.Sc);
+    int             uncovered = 0;
+    int             free_lines = 0;
+    if (ra.rejected(fc, a)) return 1'b0;
+    for (int k = 0; k < fc.slots; k++) begin
+      if (fc.slot_kind[k] == KIND_EMPTY) free_lines++;
+      if (fc.rspill_valid[k] && !ra.rspill_covered(fc, a, k)) uncovered++;
+      if (fc.cspill_valid[k] && !ra.cspill_covered(fc, a, k)) uncovered++;
+    end
+    return uncovered <= free_lines;
+  endfunction
+
+  function automatic bit count_rule_finds(hb_ref_collector fc);
+    for (int a = 0; a < (1 << fc.slots); a++) if (count_rule_at(fc, a)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Faults in order, as (row, column) pairs
+  function automatic void faults(hb_ref_collector fc, int cells[$]);
+    for (int k = 0; k + 1 < cells.size(); k += 2) word(fc, cells[k], cells[k+1]);
+  endfunction
+
+  // Three faults down one column: pivot, column spill, early column
+  function automatic void early_column(hb_ref_collector fc, int row, int column);
+    for (int k = 0; k < 3; k++) word(fc, row + k, column);
   endfunction
 
   function automatic hb_ref_cfg custom_cfg(int sr, int sc, int r, int c);
@@ -375,8 +417,8 @@ module ref_selftest;
     check_text(fc.to_string(), "PR(0,0) | P(3,5) rs=0@0 cs=7@2 | P(7,9) | - | - | -",
                "column spill pointer from new pivot");
     word(fc, 7, 0);
-    check_text(fc.to_string(), "PR(0,0) | P(3,5) rs=0@0 cs=7@2 | P(7,9) rs=0 | - | - | -",
-               "row spill on a PIVOT_R column gets no pointer");
+    check_text(fc.to_string(), "PR(0,0) | P(3,5) rs=0@0 cs=7@2 | P(7,9) rs=0@0 | - | - | -",
+               "row spill on a PIVOT_R column points to it");
     expect_analysis(fc, 1, 7, "r0 r3 r7", "pointers");
 
     // in use, rule 2 and the word test
@@ -472,6 +514,139 @@ module ref_selftest;
     word(fc, 4, 4);
     check_text(fc.to_string(), "P(0,0) rs=1 cs=1 | P(2,2) rs=3 cs=3 | P(4,4) | -", "L shapes");
     expect_analysis(fc, 0, 0, "", "no solution");
+  endtask
+
+  // =========================================================================
+  // Shared lines, worked by hand at Sr = Sc = 3
+  // =========================================================================
+  // Counting every uncovered spill as a line of its own, the first, second
+  // and fourth cases have no repair and the third takes a later assignment.
+  // In the last two no free line of the shared kind is left.
+  task automatic directed_shared();
+    hb_ref_collector fc;
+
+    // Two row spills on column 5. Rows are exhausted, so assignment 7 leaves
+    // both pivots as columns and one free column, which the first spill
+    // takes and the second finds taken.
+    fc = new(3, 3);
+    wide(fc, 10);
+    wide(fc, 11);
+    wide(fc, 12);
+    faults(fc, '{0, 0, 0, 5, 1, 1, 1, 5});
+    check_text(fc.to_string(), "LR(10) | LR(11) | LR(12) | P(0,0) rs=5 | P(1,1) rs=5 | -",
+               "shared column state");
+    check(!count_rule_finds(fc), "shared column: the spill count finds nothing");
+    expect_analysis(fc, 1, 7, "r10 r11 r12 c0 c1 c5", "shared column");
+    expect_shared(fc, 1, 0, 0, 0, 0, "shared column");
+
+    // Two column spills on row 5. Three early columns fix the assignment
+    // to 35, with one free row for row 5.
+    fc = new(3, 3);
+    faults(fc, '{0, 0, 1, 1, 5, 0, 5, 1});
+    early_column(fc, 20, 100);
+    early_column(fc, 23, 101);
+    early_column(fc, 26, 102);
+    check_text(fc.to_string(), "P(0,0) cs=5 | P(1,1) cs=5 | PC(20,100) | PC(23,101) | PC(26,102) | -",
+               "shared row state");
+    check(!count_rule_finds(fc), "shared row: the spill count finds nothing");
+    expect_analysis(fc, 1, 35, "r0 r1 c100 c101 c102 r5", "shared row");
+    expect_shared(fc, 0, 1, 0, 0, 0, "shared row");
+
+    // The row spill of slot 3 lies on the column of pivot 2 and points to
+    // it. With slot 2 a row, the row spill and slot 2's column spill both
+    // need column 7, which the only free column covers.
+    fc = new(3, 3);
+    wide(fc, 10);
+    wide(fc, 11);
+    faults(fc, '{0, 7, 1, 1, 1, 7, 2, 7});
+    early_column(fc, 20, 100);
+    check_text(fc.to_string(), "LR(10) | LR(11) | P(0,7) cs=2 | P(1,1) rs=7@2 | PC(20,100) | -",
+               "cross column state");
+    check(!count_rule_at(fc, 7) && count_rule_at(fc, 35),
+          "cross column: the spill count takes assignment 35");
+    expect_analysis(fc, 1, 7, "r10 r11 r0 c1 c100 c7", "cross column");
+    expect_shared(fc, 0, 0, 1, 0, 0, "cross column");
+
+    // The column spill of slot 2 at (6,1) points to PIVOT_C slot 1 through
+    // row 6. Assignments 13, 21 and 25 run out of lines. In 28 the row
+    // spill of slot 0 takes the free column 3, the row spill of slot 1
+    // finds no column left and takes row 6, and the column spill lies on it.
+    fc = new(3, 3);
+    faults(fc, '{1, 4, 2, 4, 6, 0, 1, 3, 3, 1, 0, 5, 5, 0, 3, 3, 6, 7, 2, 0, 6, 1});
+    check_text(fc.to_string(), "P(1,4) rs=3 cs=2 | PC(6,0) rs=7 | P(3,1) rs=3 cs=6@1 | P(0,5) | - | -",
+               "cross row state");
+    check(!count_rule_finds(fc), "cross row: the spill count finds nothing");
+    expect_analysis(fc, 1, 28, "c4 c0 r3 r0 r6 c3", "cross row");
+    expect_shared(fc, 0, 0, 0, 1, 0, "cross row");
+
+    // Both PIVOT_C slots hold a row spill on column 50, but every column is
+    // fixed, so each spill takes a free row of its own.
+    fc = new(3, 3);
+    early_column(fc, 20, 100);
+    word(fc, 20, 50);
+    early_column(fc, 23, 101);
+    word(fc, 23, 50);
+    early_column(fc, 26, 102);
+    word(fc, 0, 0);
+    check_text(fc.to_string(), "PC(20,100) rs=50 | PC(23,101) rs=50 | PC(26,102) | LR(0) | - | -",
+               "column exhausted state");
+    expect_analysis(fc, 1, 56, "c100 c101 c102 r0 r20 r23", "column exhausted");
+    expect_shared(fc, 0, 0, 0, 0, 2, "column exhausted");
+
+    // One free row fewer and the same spills have no repair.
+    fc = new(3, 3);
+    early_column(fc, 20, 100);
+    word(fc, 20, 50);
+    early_column(fc, 23, 101);
+    word(fc, 23, 50);
+    early_column(fc, 26, 102);
+    word(fc, 0, 0);
+    word(fc, 1, 1);
+    check_text(fc.to_string(), "PC(20,100) rs=50 | PC(23,101) rs=50 | PC(26,102) | LR(0) | LR(1) | -",
+               "column exhausted, one row");
+    expect_analysis(fc, 0, 0, "", "column exhausted, one row");
+  endtask
+
+  // =========================================================================
+  // Closed form against the walk on random collector states
+  // =========================================================================
+  // Every assignment that is not rejected is tried, not only up to the first
+  // feasible one.
+  task automatic closed_form_cases(int count);
+    int assignments = 0;
+    int feasible = 0;
+    int differ = 0;
+    for (int t = 0; t < count; t++) begin
+      int              size = t % 3 == 0 ? 2 : t % 3 == 1 ? 3 : 5;
+      hb_ref_collector fc = new(size, size);
+      hb_ref_analyzer  ra = new(size, size);
+      int              span = 3 + $urandom_range(6);
+      int              words = 2 + $urandom_range(6 * size);
+      #1;
+      for (int w = 0; w < words; w++) begin
+        int r = $urandom_range(span - 1);
+        int roll = $urandom_range(19);
+        if (roll == 0) wide(fc, r + 20);
+        else if (roll == 1) word(fc, r, $urandom_range(span - 1), $urandom_range(span - 1) + span);
+        else word(fc, r, $urandom_range(span - 1));
+      end
+      if (fc.aborted) continue;
+      for (int a = 0; a < (1 << fc.slots); a++) begin
+        bit by_walk;
+        if (ra.rejected(fc, a)) continue;
+        assignments++;
+        by_walk = ra.walk(fc, a);
+        if (by_walk) feasible++;
+        if (by_walk != ra.closed_form(fc, a)) begin
+          differ++;
+          check(1'b0, $sformatf("closed form %0d, walk %0d at assignment %0d of %s",
+                                !by_walk, by_walk, a, fc.to_string()));
+        end
+      end
+    end
+    $display("closed form: %0d assignments of %0d collector states, %0d feasible, %0d differ",
+             assignments, count, feasible, differ);
+    check(assignments > 0 && feasible > 0 && feasible < assignments, "closed form cases ran");
   endtask
 
   // =========================================================================
@@ -776,6 +951,8 @@ module ref_selftest;
       int        expected;
       bit        solved;
       string     what;
+      // Released class objects are freed only between time steps.
+      #1;
       bnb.set_spares($urandom_range(3), $urandom_range(3));
       if ($urandom_range(3) == 0) bnb.add_used_row($urandom_range(size - 1));
       if ($urandom_range(3) == 0) bnb.add_used_col($urandom_range(size - 1));
@@ -953,6 +1130,7 @@ module ref_selftest;
       bit           exact_case = !p.spare_faults();
       bit           repaired;
 
+      #1;
       p.run_captured(mem);
       runs[kind]++;
       if (t == show) begin
@@ -1006,7 +1184,7 @@ module ref_selftest;
             int    cells = bnb.cell_row.size();
             text = $sformatf("  session %0d (Sr=%0d Sc=%0d, %0d cells): %s", t, cfg.Sr, cfg.Sc,
                              cells, why);
-            if (by_count) text = {text, " by the spill count"};
+            if (by_count) text = {text, " with an exact cover of the spills"};
             miss_list.push_back($sformatf("%s, optimum %0d", text, bnb.best_count));
           end
         end
@@ -1020,7 +1198,7 @@ module ref_selftest;
     int    repaired = 0;
     int    by_count = 0;
     $display("random sessions, per kind: runs, sound, exact cases, repairable by the solver,");
-    $display("  repaired by the model, misses, misses by the spill count, extra spares");
+    $display("  repaired by the model, misses, misses an exact cover of the spills repairs, extra spares");
     for (int k = 0; k < KINDS; k++) begin
       $display("  %-14s %5d %5d %5d %5d %5d %4d %4d %5d", names[k], runs[k], sound_ok[k], exact[k],
                solver_yes[k], model_yes[k], misses[k], spill_count[k], extra_spares[k]);
@@ -1035,7 +1213,7 @@ module ref_selftest;
              reason_count[WHY_NO_SOLUTION]);
     if (repairable > 0)
       $display(
-          "  repaired %0d of %0d repairable (%0.4f), %0d misses by the spill count",
+          "  repaired %0d of %0d repairable (%0.4f), %0d misses an exact cover of the spills repairs",
           repaired,
           repairable,
           real'(repaired) / real'(repairable),
@@ -1053,20 +1231,24 @@ module ref_selftest;
   int seed;
   int sessions;
   int solver_count;
+  int closed_count;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("show=%d", show)) show = -1;
     if (!$value$plusargs("sessions=%d", sessions)) sessions = 4000;
     if (!$value$plusargs("solver=%d", solver_count)) solver_count = 2000;
+    if (!$value$plusargs("closed=%d", closed_count)) closed_count = 3000;
     void'($urandom(seed));
 
     directed_collector();
+    directed_shared();
     directed_seeding();
     directed_memory();
     $display("directed: %0d checks, %0d failures", checks, failures);
 
     solver_cases(solver_count);
+    closed_form_cases(closed_count);
     random_sessions(sessions);
     report_random();
 
