@@ -1778,6 +1778,118 @@ package hb_ref_pkg;
     endfunction
   endclass
 
+  // ===========================================================================
+  // Directed shared-line patterns
+  // ===========================================================================
+  // Failing cells for Sr = Sc = S (3 or 5) in the order in which a
+  // column-fast read meets them: rows ascending, and within a row the column
+  // index ascending. A bench maps the index 0 to 15 onto physical columns
+  // that keep this order. Every pattern is repairable, and the walk of the
+  // taken assignment meets a shared line of the pattern's kind.
+  class hb_ref_shared_case;
+    int    kind;
+    int    S;
+    int    cell_row[$];
+    int    cell_col[$];
+
+    localparam int WIDE_FIRST = 8;  // columns of a full row, S+1 of them
+
+    function void add(int row, int column);
+      cell_row.push_back(row);
+      cell_col.push_back(column);
+    endfunction
+
+    // more failing bits in one word than there are spare columns
+    function void full_row(int row);
+      for (int b = 0; b <= S; b++) add(row, WIDE_FIRST + b);
+    endfunction
+
+    // pivot, column spill, then an early allocation of the column
+    function void early_column(int row, int column);
+      for (int k = 0; k < 3; k++) add(row + k, column);
+    endfunction
+
+    // Physical column of index 0 to 15 in memory m. Indices below 8 fall in
+    // ascending read order, and 8 to 15 in one word read after them. An
+    // interleaved memory needs CM(m) = 8 or more, and a plain one W(m) = 8
+    // and CM(m) >= 2.
+    static function int column(hb_ref_cfg cfg, int m, int index);
+      if (cfg.interleave[m]) return index < 8 ? cfg.column_of(m, index, 0) :
+          cfg.column_of(m, 7, index - 7);
+      return cfg.column_of(m, index / 8, index % 8);
+    endfunction
+
+    static function hb_ref_shared_case make(int kind, int S);
+      hb_ref_shared_case p = new();
+      p.kind = kind;
+      p.S    = S;
+      case (kind)
+        // Rows exhausted, two pivots with row spills on column 7 and one
+        // free column.
+        HB_REF_SHARE_COLUMN: begin
+          for (int r = 0; r < S; r++) p.full_row(r);
+          p.add(S, 0);
+          p.add(S, 7);
+          p.add(S + 1, 1);
+          p.add(S + 1, 7);
+          for (int k = 0; k < S - 3; k++) p.add(S + 2 + k, 2 + k);
+        end
+        // Two pivots with column spills on row S, one in each word of the
+        // row, then S-1 early columns. The free slots give one free row
+        // and one free column.
+        HB_REF_SHARE_ROW: begin
+          p.add(0, 0);
+          p.add(1, 8);
+          for (int k = 1; k < S - 2; k++) p.add(1 + k, k);
+          p.add(S, 0);
+          p.add(S, 8);
+          for (int k = 0; k < S - 1; k++) p.early_column(S + 1 + 3 * k, 9 + k);
+        end
+        // The row spill of pivot (S,0) lies on the column of pivot (S-1,1),
+        // which also holds a column spill. With S-1 full rows and S-2 early
+        // columns, one free column covers both.
+        HB_REF_SHARE_CROSS_COLUMN: begin
+          for (int r = 0; r < S - 1; r++) p.full_row(r);
+          p.add(S - 1, 1);
+          p.add(S, 0);
+          p.add(S, 1);
+          p.add(S + 1, 1);
+          for (int k = 0; k < S - 2; k++) p.early_column(S + 2 + 3 * k, 2 + k);
+        end
+        // Pivots (0,3), (2,2) and (3,0), the last made a column early. The
+        // column spill of (2,2) lies on row 3 and points to slot 2. The row
+        // spill of (0,3) takes the free column, so the row spill of (3,0)
+        // takes row 3, on which the column spill lies.
+        HB_REF_SHARE_CROSS_ROW: begin
+          p.add(0, 3);
+          p.add(0, 4);
+          p.add(1, 3);
+          p.add(2, 2);
+          p.add(2, 4);
+          p.add(3, 0);
+          p.add(3, 1);
+          p.add(3, 2);
+          p.add(4, 0);
+          p.add(5, 0);
+          p.add(6, 5);
+          for (int k = 0; k < S - 3; k++) p.full_row(7 + k);
+          for (int k = 0; k < S - 3; k++) p.early_column(7 + S - 3 + 3 * k, 6 + k);
+        end
+        // S-2 full rows and two pivots with column spills on row S. No free
+        // row is left, so each spill takes a column of its own.
+        HB_REF_SHARE_EXHAUSTED: begin
+          for (int r = 0; r < S - 2; r++) p.full_row(r);
+          p.add(S - 2, 0);
+          p.add(S - 1, 1);
+          p.add(S, 0);
+          p.add(S, 1);
+        end
+        default: ;
+      endcase
+      return p;
+    endfunction
+  endclass
+
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on WIDTHEXPAND */
 
