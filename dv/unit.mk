@@ -15,12 +15,16 @@ UNIT_DEPS := $(UNIT_SRC) $(wildcard dv/unit/*.svh) rtl/hb_fc.f rtl/hb_ra.f \
              $(wildcard rtl/fc/*.v rtl/ra/*.v rtl/include/*.vh)
 
 # ------------------------------------------------------------------ run list
-# Each run is test:seed:patterns and goes to both builds.
+# Each run is test:seed:patterns and goes to both builds. The repair rate is
+# measured in March C- order and, for comparison, in one row-fast pass.
 UNIT_RUNS := compare:1:2000 \
              compare:2:2000 \
              compare:3:2000 \
-             rate/uniform:1:10000 \
-             rate/clustered:1:10000
+             shared:1:1 \
+             rate/uniform/march:1:10000 \
+             rate/clustered/march:1:10000 \
+             rate/uniform/pass:1:10000 \
+             rate/clustered/pass:1:10000
 
 # -------------------------------------------------------------------- builds
 # A failed build leaves no binary, so every run of that build fails.

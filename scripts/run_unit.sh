@@ -2,7 +2,8 @@
 # =============================================================================
 # run_unit.sh : run the hb_fc and hb_ra unit tests on both builds
 # =============================================================================
-# Arguments are test:seed:patterns runs, test being compare or rate/<spread>.
+# Arguments are test:seed:patterns runs, test being compare, shared or
+# rate/<spread>/<order>, order march or pass.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -17,8 +18,10 @@ for build in large small; do
   mkdir -p build/unit_${build}/logs
   for run in "$@"; do
     IFS=: read -r test seed patterns <<< "$run"
-    args="+TEST=${test%%/*} +SEED=${seed} +PATTERNS=${patterns}"
-    [ "${test#*/}" != "$test" ] && args="$args +DIST=${test#*/}"
+    IFS=/ read -r name spread order <<< "$test"
+    args="+TEST=${name} +SEED=${seed} +PATTERNS=${patterns}"
+    [ -n "$spread" ] && args="$args +DIST=${spread}"
+    [ -n "$order" ] && args="$args +ORDER=${order}"
     log=build/unit_${build}/logs/${test//\//_}_${seed}.log
     labels+=("${build}/${test} seed=${seed}")
     logs+=("$log")
@@ -49,10 +52,10 @@ done
 # ---------------------------------------------------------------- rate table
 rates=$(grep -h '^RATE ' "${logs[@]}" 2>/dev/null)
 if [ -n "$rates" ]; then
-  printf '%-24s %9s %9s %7s\n' "Build and distribution" Patterns Repaired Rate
-  sed -E 's#^RATE ([a-z]+)/rate/([a-z]+) seed=([0-9]+): patterns ([0-9]+) repaired ([0-9]+) rate ([0-9.]+).*#\1 \2 \4 \5 \6#' \
-    <<< "$rates" | while read -r build spread total repaired rate; do
-    printf '%-24s %9s %9s %7s\n' "$build $spread" "$total" "$repaired" "$rate"
+  printf '%-32s %9s %9s %7s\n' "Build, distribution, read order" Patterns Repaired Rate
+  sed -E 's#^RATE ([a-z]+)/rate/([a-z]+)/([a-z]+) seed=([0-9]+): patterns ([0-9]+) repaired ([0-9]+) rate ([0-9.]+).*#\1 \2 \3 \5 \6 \7#' \
+    <<< "$rates" | while read -r build spread order total repaired rate; do
+    printf '%-32s %9s %9s %7s\n' "$build $spread $order" "$total" "$repaired" "$rate"
   done
 fi
 echo "unit tests took $(( $(date +%s) - start )) s"

@@ -16,6 +16,7 @@ class hb_unit_env;
   task automatic run();
     string        test = "compare";
     string        spread = "uniform";
+    string        order = "march";
     int           seed = 1;
     int           count = 1000;
     int           first = 0;
@@ -26,15 +27,17 @@ class hb_unit_env;
 
     void'($value$plusargs("TEST=%s", test));
     void'($value$plusargs("DIST=%s", spread));
+    void'($value$plusargs("ORDER=%s", order));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("PATTERNS=%d", count));
     void'($value$plusargs("FIRST=%d", first));
     process::self().srandom(seed);
 
-    tag = test == "rate" ? $sformatf("%s/rate/%s seed=%0d", build, spread, seed) :
+    tag = test == "rate" ? $sformatf("%s/rate/%s/%s seed=%0d", build, spread, order, seed) :
         $sformatf("%s/%s seed=%0d", build, test, seed);
     bench = new(vif, tag, cfg.Sr, cfg.Sc, cfg.R, cfg.C);
-    bench.rerun = test == "rate" ? $sformatf("+TEST=rate +DIST=%s +SEED=%0d", spread, seed) :
+    bench.rerun = test == "rate" ? $sformatf(
+        "+TEST=rate +DIST=%s +ORDER=%s +SEED=%0d", spread, order, seed) :
         $sformatf("+TEST=%s +SEED=%0d", test, seed);
     bench.reset();
     start_cycle = vif.cycle;
@@ -52,11 +55,20 @@ class hb_unit_env;
           $display("FAIL %s: unknown distribution", tag);
           return;
         end
-        measure = new(bench, cfg, spread == "clustered");
+        if (order != "march" && order != "pass") begin
+          $display("FAIL %s: unknown read order", tag);
+          return;
+        end
+        measure = new(bench, cfg, spread == "clustered", order == "march");
         measure.run(seed, first, count);
         measure.summary(tag);
         pass = bench.failures == 0 && measure.mismatches == 0 && measure.unsound == 0 &&
             measure.total == count && measure.rate(measure.total_repaired, measure.total) >= 0.95;
+      end
+      "shared": begin
+        hb_unit_shared shared = new(bench, cfg);
+        shared.run();
+        pass = bench.failures == 0 && shared.failures == 0 && shared.cases == HB_REF_SHARES;
       end
       default: begin
         $display("FAIL %s: unknown test", tag);

@@ -23,6 +23,7 @@ package hb_unit_pkg;
   `include "hb_unit_bench.svh"
   `include "hb_unit_compare.svh"
   `include "hb_unit_rate.svh"
+  `include "hb_unit_shared.svh"
   `include "hb_unit_env.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */

@@ -17,6 +17,7 @@ class hb_unit_rate;
   int           width;
   bit           interleave;
   bit           clustered;
+  bit           march;
   int           max_faults;
 
   // cluster window
@@ -33,13 +34,25 @@ class hb_unit_rate;
   int           solver_dropped;
   string        misses         [$ ];
   int           miss_count;
+  int           model_count    [3];
+  int           word_count;
 
-  localparam int MISS_LIMIT = 20;
+  localparam int MISS_LIMIT = 1000;
 
-  function new(hb_unit_bench bench, hb_ref_cfg cfg, bit clustered);
+  // March C- reads: up r0, up r1, down r0, down r1, up r0
+  localparam int READS = 5;
+  localparam int DOWN_READS = 5'b01100;
+
+  // Read elements in which a cell fails, by fault model
+  localparam int STUCK_ONE = 5'b10101;
+  localparam int STUCK_ZERO = 5'b01010;
+  localparam int SLOW_FALL = 5'b10100;
+
+  function new(hb_unit_bench bench, hb_ref_cfg cfg, bit clustered, bit march);
     this.bench     = bench;
     this.cfg       = cfg;
     this.clustered = clustered;
+    this.march     = march;
     Sr             = cfg.Sr;
     Sc             = cfg.Sc;
     rows           = cfg.rows[0];
@@ -167,18 +180,52 @@ class hb_unit_rate;
       if (!word_bits.exists(key)) word_bits[key] = '0;
       word_bits[key][b] = 1'b1;
     end
-    foreach (word_bits[key]) begin
-      int s = int'(key / rows);
-      int r = int'(key % rows);
-      int cols[$];
-      for (int b = 0; b < width; b++) if (word_bits[key][b]) cols.push_back(cfg.column_of(0, s, b));
-      if (cols.size() > Sc) begin
-        int count = Sc + 1;
-        cols.delete();
-        tc.add_word(r, count, cols, 1'b0);
-      end else tc.add_word(r, cols.size(), cols, 1'b0);
+    foreach (word_bits[key]) add_word_of(tc, int'(key / rows), int'(key % rows), word_bits[key]);
+    tc.words[$].last = 1'b1;
+  endfunction
+
+  // March order. Each cell is stuck at one (fails the r0 reads), stuck at
+  // zero (the r1 reads) or slow to fall (the r0 reads after a w0 that must
+  // clear a one, so first seen by the descending element). Every read
+  // element visits the words in its own row-fast order, and a cell is read
+  // again by each later element in which it fails.
+  function void make_march_words(hb_unit_case tc);
+    bit [127:0] word_bits[longint];
+    longint     keys     [$];
+    int         mask     [$];
+    foreach (tc.cell_row[k]) begin
+      int roll = $urandom_range(9);
+      int model = roll < 4 ? 0 : roll < 7 ? 1 : 2;
+      model_count[model]++;
+      mask.push_back(model == 0 ? STUCK_ONE : model == 1 ? STUCK_ZERO : SLOW_FALL);
+    end
+    for (int e = 0; e < READS; e++) begin
+      word_bits.delete();
+      keys.delete();
+      foreach (tc.cell_row[k]) begin
+        int     c = tc.cell_col[k];
+        int     s = interleave ? c % cm : c / width;
+        int     b = interleave ? c / cm : c % width;
+        longint key = longint'(s) * rows + tc.cell_row[k];
+        if (!mask[k][e]) continue;
+        if (!word_bits.exists(key)) word_bits[key] = '0;
+        word_bits[key][b] = 1'b1;
+      end
+      foreach (word_bits[key]) keys.push_back(key);
+      if (DOWN_READS[e]) keys.reverse();
+      foreach (keys[n]) add_word_of(tc, int'(keys[n] / rows), int'(keys[n] % rows), word_bits[keys[n]]);
     end
     tc.words[$].last = 1'b1;
+  endfunction
+
+  function void add_word_of(hb_unit_case tc, int s, int r, bit [127:0] bits);
+    int cols[$];
+    for (int b = 0; b < width; b++) if (bits[b]) cols.push_back(cfg.column_of(0, s, b));
+    if (cols.size() > Sc) begin
+      cols.delete();
+      tc.add_word(r, Sc + 1, cols, 1'b0);
+    end else tc.add_word(r, cols.size(), cols, 1'b0);
+    word_count++;
   endfunction
 
   function bit solver_repairs(hb_unit_case tc);
@@ -235,7 +282,8 @@ class hb_unit_rate;
       tc.memory = 0;
       tc.sr_m   = Sr;
       tc.sc_m   = Sc;
-      make_words(tc);
+      if (march) make_march_words(tc);
+      else make_words(tc);
 
       bench.run_case(tc, out);
       total++;
@@ -275,6 +323,11 @@ class hb_unit_rate;
              width, cm, interleave ? ", interleaved" : "", clustered ? $sformatf
              ("lines and cells in a window of %0d rows by %0d columns", window_rows, window_cols)
              : "lines and cells anywhere");
+    if (march)
+      $display(
+          "%s: March C- order, %0d words; cells stuck at one %0d, stuck at zero %0d, slow to fall %0d",
+          tag, word_count, model_count[0], model_count[1], model_count[2]);
+    else $display("%s: one row-fast pass, %0d words", tag, word_count);
     $display("%s: rate per fault count (faults patterns repaired rate)", tag);
     line = "";
     for (int k = 1; k <= max_faults; k++) begin
