@@ -229,9 +229,26 @@ module hb_ra_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !walking |-> take == '0);
 
-  a_walk_length :
-  assert property (@(posedge clk) disable iff (!rst_n || ra_abort)
-      found |=> walking [* 0: SLOTS] ##1 !walking && (row_line_reg | col_line_reg) == '0);
+  int unsigned walk_cycles_q;
+  int unsigned walk_lines_q;
+
+  always_ff @(posedge clk) begin
+    if (found) begin
+      walk_cycles_q <= 0;
+      walk_lines_q  <= $countones(verdict_row_line | verdict_col_line);
+    end else if (walking) begin
+      walk_cycles_q <= walk_cycles_q + 1;
+    end
+  end
+
+  a_walk_lines_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walking |-> walk_cycles_q < walk_lines_q);
+
+  a_walk_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == 2'd3 && !ra_abort |-> walk_cycles_q == walk_lines_q &&
+      (row_line_reg | col_line_reg) == '0);
 
   // NONE and WEAK slots hold an entry index, which the result decodes from
   // the low bits only
