@@ -6,10 +6,11 @@ Hamlet-BISR Design Review
 ===========
 
 The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan, and a second review of the plan followed. Each
-finding was shown with a concrete failing case. The table gives the case, its
-severity, the fix that the specification now carries, and the test or run that
-covers it.
+the requirements and the plan, and a second review of the plan followed. The
+analyzer's line-counting rule was reviewed again against a model written from
+the specification alone, which gave finding 19. Each finding was shown with a
+concrete failing case. The table gives the case, its severity, the fix that
+the specification now carries, and the test or run that covers it.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -158,6 +159,34 @@ covers it.
      - Two uncovered spills that lie on one column are counted as two lines,
        so a repairable memory with one free spare is rejected.
      - Medium
-     - Not fixed. The analyzer counts uncovered spills, as the architecture
-       gives it. The loss is measured against the optimal solver.
-     - Top-level test spill_count, both builds, which shows the loss: the design and the model reject the pattern and the optimal solver repairs it
+     - The analyzer counts lines. Spills on one line form a group that takes
+       one free line while one of that kind is left: row spills are grouped
+       by column, column spills by row, and a row spill meets a column spill
+       through the pointers, which now name every pivot kind of the line
+       (specification 7.4, 8.1, 8.2). The pair compares are made once per
+       search and the walk takes one line per cycle.
+     - Top-level test spill_count, both builds, now repaired as the optimal
+       solver repairs it. Unit bench cases shared column, shared row, shared
+       cross column, shared cross row and shared exhausted, both builds, and
+       the unit bench compare runs, which check the closed form against the
+       walk on every assignment.
+   * - 19
+     - Small build. The single faults (2,4) (5,0) (5,1) (1,2) (1,1) (1,5)
+       (5,4) (3,3) (0,2) (2,5) (2,0) (0,4) leave slot 0 PIVOT_C(2,4) with row
+       spill column 5, slot 1 PIVOT(5,0) with row spill column 1 and column
+       spill row 2 pointing at slot 0, slot 2 PIVOT_R(1,2) with column spill
+       row 0, slot 3 PIVOT(3,3) and two EMPTY slots. In assignments 010110
+       and 100110 the row spill (2,5) takes the only free column, so the
+       column spills (2,0) and (0,2) need a row and a second column, and the
+       memory is reported NO_SOLUTION. Row 2 and column 2 would complete the
+       assignment, and rows 1, 2, 5 with columns 2, 3, 4 repair the memory.
+       The text also claimed that the walk does not depend on its order
+       except through the counts, which a large-build case with row spills
+       (10,50), (11,60) and (12,60) and one free line of each kind disproves.
+     - Low
+     - Not fixed. The completion stays greedy in slot order, the claim about
+       the order is removed, and the loss is stated (specification 8.1). The
+       review measured one such loss in 19,934 dense repairable patterns of
+       a 6 x 6 array and none in clustered patterns.
+     - Unit bench repair-rate runs, both builds, in which the loss is
+       counted. No directed case of this pattern exists yet.

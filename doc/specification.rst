@@ -491,10 +491,14 @@ kind that has none left. The first feasible assignment is taken and the search
 stops. When none is feasible the memory is unrepairable with reason
 NO_SOLUTION.
 
-The walk's outcome does not depend on the order of its steps within a kind
-except through the count of free lines, so it can be evaluated for every
-assignment in closed form. Uncovered spills that share a line count once, as
-long as a free line of that kind is left for them.
+The walk can be evaluated for every assignment in closed form by the steps
+below. Uncovered spills that share a line count once, as long as a free line
+of that kind is left for them. The steps rank the groups of spills by their
+lowest slot, which is the order of the walk, and the ranking decides which
+groups get the free lines, so the verdict depends on that order and not only
+on the counts. The completion is greedy: a row spill takes a column first even
+when its row also holds an uncovered column spill, so an assignment that one
+row would complete can be rejected (Hamlet-BISR Design Review, finding 19).
 
 1. Row step. The uncovered row spills are grouped by their column. A group is
    ranked by its lowest slot. The FC lowest-ranked groups take one free column
