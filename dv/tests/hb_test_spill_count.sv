@@ -1,5 +1,5 @@
 // =============================================================================
-// hb_test_spill_count.sv : two uncovered spills on one column
+// hb_test_spill_count.sv : two uncovered spills on one column, repaired
 // =============================================================================
 
 class hb_test_spill_count extends hb_test_review_base;
@@ -37,6 +37,7 @@ class hb_test_spill_count extends hb_test_review_base;
     int                       rows[$];
     int                       cols[$];
     int                       seen = 0;
+    bit                [31:0] result;
     hb_sram_model             model;
     hb_ref_pkg::hb_ref_memory expected;
     hb_ref_pkg::hb_ref_check  check;
@@ -68,17 +69,21 @@ class hb_test_spill_count extends hb_test_review_base;
     end
     void'(env.sb.compare(seen, rows.size(), "failing array reads"));
 
-    // The optimal solver repairs what the analyzer may reject.
+    // The two row spills count as one line, so the pattern is repaired.
     expected = replay(m);
     check = new();
     solver = check.solver_for(expected);
     void'(solver.find_repair());
     void'(env.sb.check(solver.complete && solver.repairable, $sformatf(
                        "optimal solver repairs the pattern: %s", solver.to_string())));
-    env.sb.note($sformatf("model %s, solver %0d rows %0d columns", expected.result_text(),
+    env.sb.note($sformatf("collector %s, model %s, solver %0d rows %0d columns",
+                          expected.fc.to_string(), expected.result_text(),
                           solver.best_rows.size(), solver.best_cols.size()));
-    void'(env.sb.compare(expected.state, state, "replayed model state"));
-
-    if (state == RES_PASS || state == RES_REPAIRED) expect_rerun_pass(m, "with the repair applied");
+    void'(env.sb.check(expected.ra.found && expected.ra.shared[hb_ref_pkg::HB_REF_SHARE_COLUMN] > 0,
+                       "the model's walk meets the shared column"));
+    expect_state(expected.state, RES_REPAIRED, "replayed model state");
+    env.read_reg(REG_RESULT + 12'(4 * m), result);
+    expect_state(int'(result[2:0]), RES_REPAIRED, "RESULT state");
+    expect_rerun_pass(m, "with the repair applied");
   endtask
 endclass

@@ -38,6 +38,7 @@ package hb_tests_pkg;
   `include "hb_tests_collector.svh"
   `include "hb_tests_group.svh"
   `include "hb_tests_periphery.svh"
+  `include "hb_tests_analyzer.svh"
 
   function automatic hb_test_base create(string name, hb_env env);
     case (name)
@@ -110,6 +111,7 @@ package hb_tests_pkg;
         if (test == null) test = create_collector(name, env);
         if (test == null) test = create_group(name, env);
         if (test == null) test = create_periphery(name, env);
+        if (test == null) test = create_analyzer(name, env);
         return test;
       end
     endcase
