@@ -1206,7 +1206,8 @@ package hb_ref_pkg;
         row_group[k] = -1;
         if (!fc.rspill_valid[k] || rspill_covered(fc, a, k)) continue;
         for (int m = 0; m < k && row_group[k] < 0; m++) begin
-          if (row_group[m] >= 0 && fc.rspill_col[m] == fc.rspill_col[k]) row_group[k] = row_group[m];
+          if (row_group[m] >= 0 && fc.rspill_col[m] == fc.rspill_col[k])
+            row_group[k] = row_group[m];
         end
         if (row_group[k] < 0) begin
           row_group[k]      = groups;
@@ -1236,7 +1237,8 @@ package hb_ref_pkg;
         col_group[j] = -1;
         if (!fc.cspill_valid[j] || cspill_covered(fc, a, j) || settled[j]) continue;
         for (int m = 0; m < j && col_group[j] < 0; m++) begin
-          if (col_group[m] >= 0 && fc.cspill_row[m] == fc.cspill_row[j]) col_group[j] = col_group[m];
+          if (col_group[m] >= 0 && fc.cspill_row[m] == fc.cspill_row[j])
+            col_group[j] = col_group[m];
         end
         if (col_group[j] < 0) begin
           col_group[j] = groups;
@@ -1360,7 +1362,7 @@ package hb_ref_pkg;
       return ok;
     endfunction
 
-    // Statistic only: the search again, with the count test replaced by an
+    // Statistic only: the search again, with the walk replaced by an
     // exact cover of the uncovered spill cells by the free rows and columns.
     function bit found_by_lines(hb_ref_collector fc);
       for (int a = 0; a < (1 << slots); a++) begin

@@ -110,8 +110,9 @@ class hb_test_rate_sample extends hb_test_review_base;
       end
     end
 
-    env.sb.note($sformatf("memory %0d: %0d patterns, %0d repairable by the solver, %0d repaired, rate %6.4f",
-                          m, patterns, repairable, repaired,
+    env.sb.note($sformatf(
+                "memory %0d: %0d patterns, %0d repairable by the solver, %0d repaired, rate %6.4f",
+                m, patterns, repairable, repaired,
                           repairable == 0 ? 0.0 : real'(repaired) / real'(repairable)));
     env.sb.note($sformatf("misses %0d", misses.size()));
     foreach (misses[n]) env.sb.note({"  miss ", misses[n]});

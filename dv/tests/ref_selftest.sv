@@ -546,7 +546,8 @@ module ref_selftest;
     early_column(fc, 20, 100);
     early_column(fc, 23, 101);
     early_column(fc, 26, 102);
-    check_text(fc.to_string(), "P(0,0) cs=5 | P(1,1) cs=5 | PC(20,100) | PC(23,101) | PC(26,102) | -",
+    check_text(fc.to_string(),
+               "P(0,0) cs=5 | P(1,1) cs=5 | PC(20,100) | PC(23,101) | PC(26,102) | -",
                "shared row state");
     check(!count_rule_finds(fc), "shared row: the spill count finds nothing");
     expect_analysis(fc, 1, 35, "r0 r1 c100 c101 c102 r5", "shared row");
@@ -573,7 +574,8 @@ module ref_selftest;
     // finds no column left and takes row 6, and the column spill lies on it.
     fc = new(3, 3);
     faults(fc, '{1, 4, 2, 4, 6, 0, 1, 3, 3, 1, 0, 5, 5, 0, 3, 3, 6, 7, 2, 0, 6, 1});
-    check_text(fc.to_string(), "P(1,4) rs=3 cs=2 | PC(6,0) rs=7 | P(3,1) rs=3 cs=6@1 | P(0,5) | - | -",
+    check_text(fc.to_string(),
+               "P(1,4) rs=3 cs=2 | PC(6,0) rs=7 | P(3,1) rs=3 cs=6@1 | P(0,5) | - | -",
                "cross row state");
     check(!count_rule_finds(fc), "cross row: the spill count finds nothing");
     expect_analysis(fc, 1, 28, "c4 c0 r3 r0 r6 c3", "cross row");
@@ -602,7 +604,8 @@ module ref_selftest;
     early_column(fc, 26, 102);
     word(fc, 0, 0);
     word(fc, 1, 1);
-    check_text(fc.to_string(), "PC(20,100) rs=50 | PC(23,101) rs=50 | PC(26,102) | LR(0) | LR(1) | -",
+    check_text(fc.to_string(),
+               "PC(20,100) rs=50 | PC(23,101) rs=50 | PC(26,102) | LR(0) | LR(1) | -",
                "column exhausted, one row");
     expect_analysis(fc, 0, 0, "", "column exhausted, one row");
   endtask
@@ -628,6 +631,7 @@ module ref_selftest;
         int roll = $urandom_range(19);
         if (roll == 0) wide(fc, r + 20);
         else if (roll == 1) word(fc, r, $urandom_range(span - 1), $urandom_range(span - 1) + span);
+        else if (roll == 2) early_column(fc, r + 40, $urandom_range(span - 1) + 2 * span);
         else word(fc, r, $urandom_range(span - 1));
       end
       if (fc.aborted) continue;
@@ -1198,7 +1202,8 @@ module ref_selftest;
     int    repaired = 0;
     int    by_count = 0;
     $display("random sessions, per kind: runs, sound, exact cases, repairable by the solver,");
-    $display("  repaired by the model, misses, misses an exact cover of the spills repairs, extra spares");
+    $display("  repaired by the model, misses, misses that an exact cover of the spills repairs,");
+    $display("  extra spares");
     for (int k = 0; k < KINDS; k++) begin
       $display("  %-14s %5d %5d %5d %5d %5d %4d %4d %5d", names[k], runs[k], sound_ok[k], exact[k],
                solver_yes[k], model_yes[k], misses[k], spill_count[k], extra_spares[k]);
@@ -1213,7 +1218,7 @@ module ref_selftest;
              reason_count[WHY_NO_SOLUTION]);
     if (repairable > 0)
       $display(
-          "  repaired %0d of %0d repairable (%0.4f), %0d misses an exact cover of the spills repairs",
+          "  repaired %0d of %0d repairable (%0.4f), %0d misses with an exact cover of the spills",
           repaired,
           repairable,
           real'(repaired) / real'(repairable),

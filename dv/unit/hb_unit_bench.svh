@@ -642,7 +642,8 @@ class hb_unit_bench;
         if (!rows[n] && tc.col_en[j] && tc.col_addr[j] == addrs[n]) problem = "a column in use";
       end
     end
-    if (ra.form_mismatches > 0) problem = "an assignment on which the closed form and the walk differ";
+    if (ra.form_mismatches > 0)
+      problem = "an assignment on which the closed form and the walk differ";
     if (!ra.write(tc.sr_m, tc.sc_m, tc.row_en, tc.row_addr, tc.col_en, tc.col_addr))
       problem = "more lines than free, usable entries";
     if (problem != "") fail(tc, {"result names ", problem}, "", lines_text(rows, addrs));

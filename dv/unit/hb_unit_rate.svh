@@ -213,7 +213,8 @@ class hb_unit_rate;
       end
       foreach (word_bits[key]) keys.push_back(key);
       if (DOWN_READS[e]) keys.reverse();
-      foreach (keys[n]) add_word_of(tc, int'(keys[n] / rows), int'(keys[n] % rows), word_bits[keys[n]]);
+      foreach (keys[n])
+        add_word_of(tc, int'(keys[n] / rows), int'(keys[n] % rows), word_bits[keys[n]]);
     end
     tc.words[$].last = 1'b1;
   endfunction
@@ -325,7 +326,7 @@ class hb_unit_rate;
              : "lines and cells anywhere");
     if (march)
       $display(
-          "%s: March C- order, %0d words; cells stuck at one %0d, stuck at zero %0d, slow to fall %0d",
+          "%s: March C- order, %0d words, cells stuck at one %0d, at zero %0d, slow to fall %0d",
           tag, word_count, model_count[0], model_count[1], model_count[2]);
     else $display("%s: one row-fast pass, %0d words", tag, word_count);
     $display("%s: rate per fault count (faults patterns repaired rate)", tag);
