@@ -165,11 +165,11 @@ the specification now carries, and the test or run that covers it.
        through the pointers, which now name every pivot kind of the line
        (specification 7.4, 8.1, 8.2). The pair compares are made once per
        search and the walk takes one line per cycle.
-     - Top-level test spill_count, both builds, now repaired as the optimal
-       solver repairs it. Unit bench cases shared column, shared row, shared
-       cross column, shared cross row and shared exhausted, both builds, and
-       the unit bench compare runs, which check the closed form against the
-       walk on every assignment.
+     - Top-level tests spill_count (now repaired, as the optimal solver
+       repairs it), shared_column, shared_row, shared_cross and
+       shared_exhausted, both builds. Unit bench shared cases (column, row,
+       cross column, cross row, exhausted) and compare runs, which check the
+       closed form against the walk on every assignment, both builds.
    * - 19
      - Small build. The single faults (2,4) (5,0) (5,1) (1,2) (1,1) (1,5)
        (5,4) (3,3) (0,2) (2,5) (2,0) (0,4) leave slot 0 PIVOT_C(2,4) with row

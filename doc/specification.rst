@@ -518,8 +518,8 @@ share a row when their row addresses are equal. A row spill of slot i and a
 column spill of slot j share a column when the row spill's pointer names j,
 and a row when the column spill's pointer names i (section 7.4). Rows of two
 row spills, and columns of two column spills, always differ. The two
-address compares do not change during the search, so they are made once when
-it starts.
+address compares do not change during the search, so they are not repeated
+for each assignment.
 
 8.2 Walk
 --------

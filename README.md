@@ -47,8 +47,9 @@ Kang), sections 3.1 to 3.3.
 - Fault collector with Sr+Sc pivot slots, one row and one column spill per
   slot with pointers, early allocation, must-repair rows and two faults per
   cycle.
-- Analyzer that visits the C(Sr+Sc, Sr) assignments one per cycle and walks
-  the leftover spills.
+- Analyzer that visits the C(Sr+Sc, Sr) assignments one per cycle in a
+  four-stage pipeline, counts the lines that the uncovered spills need
+  (spills on one line count once) and walks those lines one per cycle.
 - Repair chain ring with capture, merge of new lines into free entries,
   update strobe and a fused bit per entry.
 - Fuse controller with a header directory (offset, length, Berger code and
@@ -104,12 +105,12 @@ early figure only. No layout has been run.
 |---|---|---|---|
 | Normalized repair rate, large build, uniform / clustered | >= 0.95 | 1.0000 / 0.9989 | make test (unit bench, 10,000 patterns each) |
 | Normalized repair rate, small build, uniform / clustered | >= 0.95 | 1.0000 / 0.9998 | make test (unit bench, 10,000 patterns each) |
-| Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 279 / 40 cycles | make test (latency_worst) |
+| Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 277 / 39 cycles | make test (latency_worst) |
 | BIST stall cycles when no word has more than two failing bits | 0 | 0 | make test (stall_count, same_cell_every_element) |
 | Reload length after reset, default group, large / small | one fixed count | 6,264 / 1,088 cycles for every fuse content tried | make test (reload_cycles) |
-| Cells, large build | < 30,000 | 32,448 | make synth |
+| Cells, large build | < 30,000 | 33,762 | make synth |
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
-| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +671 ps (input to output), +1,036 ps register to register | make synth |
+| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +669 ps (input to output), +1,058 ps register to register | make synth |
 
 The cells per unit of the large build, from make synth, are listed in this
 table.
@@ -117,12 +118,12 @@ table.
 | Unit | Cells |
 |---|---|
 | hb_bist | 1,229 |
-| hb_cmp | 8,929 |
-| hb_fc | 5,658 |
-| hb_ra | 3,905 |
-| hb_rep | 2,671 |
-| hb_fuse | 3,372 |
-| hb_csr | 6,684 |
+| hb_cmp | 8,935 |
+| hb_fc | 5,974 |
+| hb_ra | 4,872 |
+| hb_rep | 2,754 |
+| hb_fuse | 3,299 |
+| hb_csr | 6,699 |
 
 The collector storage is (Sr+Sc)(2R + 2C + 6 + 2P + 2) bits with
 P = clog2(Sr+Sc): 560 bits in the large build and 300 in the small build.
@@ -148,19 +149,24 @@ in the table.
 
 Each entry names a miss, a part not built or a weakness found so far.
 
-- The large build is 32,448 cells against the target of under 30,000
+- The large build is 33,762 cells against the target of under 30,000
   (make synth). Two attempts were made: the ABC area script gave 37,994 cells
   and was not kept, and the compare stage was reworked (its skid buffer now
   takes the compare result directly), which took hb_cmp from 10,306 to 8,929
-  cells. hb_csr (6,684), hb_fc (5,658) and hb_fuse (3,372) are above their
-  planned shares of 3,000, 4,000 and 2,000.
+  cells. The analyzer's line count added about 1,000 cells to hb_ra, most of
+  them in the pair-compare bank (45 ten-bit comparators and 90 flops in the
+  large build). hb_csr (6,699), hb_fc (5,974) and hb_fuse (3,299) are above
+  their planned shares of 3,000, 4,000 and 2,000. The count of a unit moves
+  by up to about 300 cells between runs on unchanged source (hb_fc gave 5,704
+  and 5,974).
 - Timing is known only before placement and without wire load (make synth).
   make pnr (routed layout at the slow and fast corners and the gate-level
   check) is not built.
-- The analyzer counts uncovered spills, not uncovered lines, so two spills on
-  one line can make a repairable memory unrepairable. The test spill_count
-  shows such a pattern, which the optimal solver repairs. The loss is part of
-  the measured repair rate.
+- The analyzer completes an assignment greedily in slot order: a row spill
+  takes a free column first even when its row also holds an uncovered column
+  spill, so a rare repairable memory is reported NO_SOLUTION (design review,
+  finding 19). The loss is part of the measured repair rate, and no directed
+  test of that pattern exists yet.
 - An unused spare column that failed in one row and sits in a low slot takes
   the row assignment first, so a good main row is repaired with a row spare.
   The result is sound but spends a spare.
