@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test mutants synth pnr clean
+.PHONY: all lint elab test mutants formal synth pnr clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -72,6 +72,11 @@ test:
 # under build/mutants.
 mutants:
 	@scripts/mutants.py run
+
+# ---------------------------------------------------------------- formal
+# SymbiYosys unit proofs on the formal build, one line per proof.
+formal:
+	@dv/formal/run_formal.sh
 
 # ---------------------------------------------------------------- synth
 # OpenROAD flow synthesis of the large build, slow-corner timing before

@@ -77,6 +77,7 @@ it has installed what is missing. It ends with one 'N passed, N failed' line.
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds |
 | `make test` | the top-level tests of both builds on fixed seeds, the reference model self-test, and the collector and analyzer unit bench with the repair-rate measurement |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
+| `make formal` | SymbiYosys proofs on the formal build: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window (`doc/formal.rst`) |
 | `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing, cells per unit and the storage check (outside CI, about four minutes) |
 
