@@ -7,4 +7,6 @@ rtl/fuse/hb_fuse_header.v
 rtl/fuse/hb_fuse_scan.v
 rtl/fuse/hb_fuse_decoder.v
 rtl/fuse/hb_fuse_encoder.v
+rtl/fuse/hb_fuse_reload.v
+rtl/fuse/hb_fuse_program.v
 rtl/fuse/hb_fuse.v

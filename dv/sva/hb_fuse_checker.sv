@@ -33,10 +33,10 @@ module hb_fuse_checker #(
     input logic                         m_ring_done,
 
     // program window and decoder state inside hb_fuse
-    input logic                                                     window_valid_reg,
-    input logic [((FUSE_BLOCKS > 1) ? $clog2(FUSE_BLOCKS) : 1)-1:0] window_header_reg,
-    input logic [                                             12:0] data_start_reg,
-    input logic [                                             12:0] window_end_reg,
+    input logic                                                     window_valid,
+    input logic [((FUSE_BLOCKS > 1) ? $clog2(FUSE_BLOCKS) : 1)-1:0] window_header,
+    input logic [                                             12:0] data_start,
+    input logic [                                             12:0] window_end,
     input logic                                                     decoder_advance,
     input logic                                                     decoder_starved
 );
@@ -62,12 +62,9 @@ module hb_fuse_checker #(
   logic        in_window;
 
   assign prog_position = {{(14 - $clog2(FUSE_BITS)) {1'b0}}, m_fuse_prog_addr};
-  assign in_header = (prog_position[13:5] == {{(9 - $bits(
-      window_header_reg
-  )) {1'b0}}, window_header_reg});
-  assign in_data       = (prog_position >= {1'b0, data_start_reg}) &&
-                         (prog_position < {1'b0, window_end_reg});
-  assign in_window = window_valid_reg && (in_header || in_data);
+  assign in_header = (prog_position[13:5] == {{(9 - $bits(window_header)) {1'b0}}, window_header});
+  assign in_data = (prog_position >= {1'b0, data_start}) && (prog_position < {1'b0, window_end});
+  assign in_window = window_valid && (in_header || in_data);
 
   // no program pulse outside the program window
   a_pulse_in_window :
@@ -75,21 +72,21 @@ module hb_fuse_checker #(
 
   // the window is fixed while it is open
   a_window_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) !(window_valid_reg && $past(
-      window_valid_reg
+  assert property (@(posedge clk) disable iff (!rst_n) !(window_valid && $past(
+      window_valid
   )) || ($stable(
-      window_header_reg
+      window_header
   ) && $stable(
-      data_start_reg
+      data_start
   ) && $stable(
-      window_end_reg
+      window_end
   )));
 
   a_window_inside_array :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !window_valid_reg || ((data_start_reg <= window_end_reg) &&
-                            ({1'b0, window_end_reg} <= 14'(FUSE_BITS)) &&
-                            (data_start_reg >= 13'(32 * FUSE_BLOCKS))));
+      !window_valid || ((data_start <= window_end) &&
+                            ({1'b0, window_end} <= 14'(FUSE_BITS)) &&
+                            (data_start >= 13'(32 * FUSE_BLOCKS))));
 
   // ------------------------------------------------------------ pulse timing
   logic [15:0] pulse_width_reg;

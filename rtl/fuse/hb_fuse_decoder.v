@@ -10,7 +10,6 @@ module hb_fuse_decoder #(
     parameter         [MEMORIES*4-1:0] MEM_SPARE_COLS = {16{4'd5}}
 ) (
     input wire clk,
-    input wire rst_n,
 
     // rotation
     input  wire restart,
@@ -214,28 +213,17 @@ module hb_fuse_decoder #(
     end
   end
 
+  // decoder state, set by the restart of every rotation
   always @(posedge clk) begin
-    if (!rst_n) begin
-      memory_reg     <= FIRST_MEMORY;
-      row_reg        <= 1'b0;
-      entry_reg      <= 3'd0;
-      offset_reg     <= {OFFSET_BITS{1'b0}};
-      record_reg     <= 1'b0;
-      entry_on_reg   <= 1'b0;
-      count_left_reg <= {LEFT_BITS{1'b0}};
-      run_left_reg   <= {MEM_BITS{1'b0}};
-      bit_reg        <= 1'b0;
-    end else begin
-      memory_reg     <= memory_next;
-      row_reg        <= row_next;
-      entry_reg      <= entry_next;
-      offset_reg     <= offset_next;
-      record_reg     <= record_next;
-      entry_on_reg   <= entry_on_next;
-      count_left_reg <= count_left_next;
-      run_left_reg   <= run_left_next;
-      bit_reg        <= bit_next;
-    end
+    memory_reg     <= memory_next;
+    row_reg        <= row_next;
+    entry_reg      <= entry_next;
+    offset_reg     <= offset_next;
+    record_reg     <= record_next;
+    entry_on_reg   <= entry_on_next;
+    count_left_reg <= count_left_next;
+    run_left_reg   <= run_left_next;
+    bit_reg        <= bit_next;
   end
 
   assign chain_bit = bit_reg;

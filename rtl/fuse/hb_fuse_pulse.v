@@ -20,44 +20,33 @@ module hb_fuse_pulse #(
 );
 
   reg                       prog_reg;
-  reg                       prog_next;
   reg  [FUSE_ADDR_BITS-1:0] addr_reg;
-  reg  [FUSE_ADDR_BITS-1:0] addr_next;
   reg  [              15:0] count_reg;
-  reg  [              15:0] count_next;
 
   // ---------------------------------------------------------------- timer
-  // The count holds the cycles already high, so the pulse ends when it
-  // reaches the width (a width of zero is taken as one). The cycle after a
-  // pulse is always low because a start is only accepted while prog_reg is
-  // low.
-  wire                      pulse_last = (count_reg == pulse_cycles) || (pulse_cycles == 16'd0);
-
-  always @* begin
-    prog_next  = prog_reg;
-    addr_next  = addr_reg;
-    count_next = count_reg;
-    if (prog_reg) begin
-      count_next = count_reg + 16'd1;
-      if (pulse_last) begin
-        prog_next = 1'b0;
-      end
-    end else if (start) begin
-      prog_next  = 1'b1;
-      addr_next  = start_addr;
-      count_next = 16'd1;
-    end
-  end
+  // The count holds the cycles still to go, taken from the width at the
+  // start, so the pulse ends when it is one (a width of zero is taken as
+  // one). The cycle after a pulse is always low because a start is only
+  // accepted while prog_reg is low.
+  wire                      pulse_last = (count_reg[15:1] == 15'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prog_reg  <= 1'b0;
-      addr_reg  <= {FUSE_ADDR_BITS{1'b0}};
-      count_reg <= 16'd0;
+      prog_reg <= 1'b0;
+    end else if (prog_reg) begin
+      prog_reg <= !pulse_last;
     end else begin
-      prog_reg  <= prog_next;
-      addr_reg  <= addr_next;
-      count_reg <= count_next;
+      prog_reg <= start;
+    end
+  end
+
+  // address and count, loaded at the start
+  always @(posedge clk) begin
+    if (prog_reg) begin
+      count_reg <= count_reg - 16'd1;
+    end else if (start) begin
+      count_reg <= pulse_cycles;
+      addr_reg  <= start_addr;
     end
   end
 

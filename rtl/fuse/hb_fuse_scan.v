@@ -12,11 +12,12 @@ module hb_fuse_scan #(
 
     // words in ascending address order
     input wire                         clear,
+    input wire                         publish,
     input wire                         word_valid,
     input wire [$clog2(FUSE_BITS)-6:0] word_index,
     input wire [                 31:0] word,
 
-    // results
+    // results, published ones held until the next publish
     output wire [                                              3:0] headers_used,
     output wire                                                     free_found,
     output wire [((FUSE_BLOCKS > 1) ? $clog2(FUSE_BLOCKS) : 1)-1:0] free_header,
@@ -26,7 +27,8 @@ module hb_fuse_scan #(
     output wire                word_valid_header,
     output wire                word_committed,
     output wire [POS_BITS-1:0] word_offset,
-    output wire [POS_BITS-1:0] word_length
+    output wire [POS_BITS-1:0] word_length,
+    output wire [POS_BITS-1:0] word_end
 );
 
   localparam integer WORD_BITS = $clog2(FUSE_BITS) - 5;
@@ -82,11 +84,13 @@ module hb_fuse_scan #(
   reg [HEADER_BITS-1:0] free_reg;
   reg [POS_BITS-1:0] start_reg;
 
+  reg [3:0] published_used_reg;
+  reg [POS_BITS-1:0] published_start_reg;
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       used_reg  <= 4'd0;
       found_reg <= 1'b0;
-      free_reg  <= {HEADER_BITS{1'b0}};
       start_reg <= DATA_FIRST;
     end else if (word_valid) begin
       if (is_header && !unused) begin
@@ -94,7 +98,6 @@ module hb_fuse_scan #(
       end
       if (is_header && unused && !found_reg) begin
         found_reg <= 1'b1;
-        free_reg  <= word_index[HEADER_BITS-1:0];
       end
       if (candidate_valid && candidate > start_reg) begin
         start_reg <= candidate;
@@ -102,13 +105,31 @@ module hb_fuse_scan #(
     end
   end
 
-  assign headers_used      = used_reg;
+  // free header, valid with found_reg
+  always @(posedge clk) begin
+    if (word_valid && is_header && unused && !found_reg) begin
+      free_reg <= word_index[HEADER_BITS-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      published_used_reg  <= 4'd0;
+      published_start_reg <= {POS_BITS{1'b0}};
+    end else if (publish) begin
+      published_used_reg  <= used_reg;
+      published_start_reg <= start_reg;
+    end
+  end
+
+  assign headers_used      = published_used_reg;
   assign free_found        = found_reg;
   assign free_header       = free_reg;
-  assign data_start        = start_reg;
+  assign data_start        = published_start_reg;
   assign word_valid_header = valid;
   assign word_committed    = committed;
   assign word_offset       = offset;
   assign word_length       = length;
+  assign word_end          = block_end;
 
 endmodule

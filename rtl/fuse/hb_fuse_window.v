@@ -1,5 +1,5 @@
 // =============================================================================
-// hb_fuse_window.v : fuse bit window with word prefetch
+// hb_fuse_window.v : fuse bit position with word prefetch
 // =============================================================================
 
 module hb_fuse_window #(
@@ -9,21 +9,25 @@ module hb_fuse_window #(
     input wire clk,
     input wire rst_n,
 
-    // block
-    input wire                      load,
-    input wire [FUSE_WORD_BITS+4:0] load_start,
-    input wire [      POS_BITS-1:0] load_length,
-    input wire                      fetch_enable,
+    // span of bits, the end is kept unless load_limit is set
+    input wire                load,
+    input wire                load_limit,
+    input wire [POS_BITS-1:0] load_position,
+    input wire [POS_BITS-1:0] load_end_position,
+    input wire                fetch_enable,
 
-    // bits at the pointer, zero past the block
-    output wire bit_first,
-    output wire bit_second,
-    output wire have_first,
-    output wire have_second,
-    input  wire take_one,
-    input  wire take_two,
-    output wire full,
-    output wire pending,
+    // position, and the bits at it (zero at and past the end)
+    output wire [FUSE_WORD_BITS+4:0] position,
+    output wire [      POS_BITS-1:0] end_position,
+    output wire                      live,
+    output wire                      bit_first,
+    output wire                      bit_second,
+    output wire                      have_first,
+    output wire                      have_second,
+    input  wire                      take_one,
+    input  wire                      take_two,
+    output wire                      full,
+    output wire                      pending,
 
     // word reads; a read the window did not request lands in the low half
     output wire                      rd_req,
@@ -34,108 +38,98 @@ module hb_fuse_window #(
 );
 
   localparam integer HALF_BITS = 32;
-  localparam integer PTR_BITS = 6;
-  localparam [PTR_BITS-1:0] PTR_ONE = 1;
-  localparam [FUSE_WORD_BITS-1:0] WORD_ONE = 1;
-  localparam [POS_BITS-1:0] LEFT_ONE = 1;
+  localparam [POS_BITS-1:0] POS_ONE = 1;
 
-  reg  [   2*HALF_BITS-1:0] buffer_reg;
-  reg  [               1:0] loaded_reg;
-  reg  [               1:0] loaded_next;
-  reg  [      PTR_BITS-1:0] ptr_reg;
-  reg  [      PTR_BITS-1:0] ptr_next;
-  reg                       fill_half_reg;
-  reg                       fill_half_next;
-  reg  [FUSE_WORD_BITS-1:0] fetch_addr_reg;
-  reg  [FUSE_WORD_BITS-1:0] fetch_addr_next;
-  reg                       pending_reg;
-  reg                       pending_next;
-  reg  [      POS_BITS-1:0] left_reg;
-  reg  [      POS_BITS-1:0] left_next;
-
-  wire [      PTR_BITS-1:0] ptr_second = ptr_reg + PTR_ONE;
-  wire                      live_first = (left_reg != {POS_BITS{1'b0}});
-  wire                      live_second = (left_reg > LEFT_ONE);
-  wire [               1:0] take_count;
-  wire                      fetch;
+  reg  [2*HALF_BITS-1:0] buffer_reg;
+  reg  [            1:0] loaded_reg;
+  reg  [            1:0] loaded_next;
+  reg                    pending_reg;
+  reg                    pending_next;
+  reg  [   POS_BITS-1:0] position_reg;
+  reg  [   POS_BITS-1:0] position_next;
+  reg  [   POS_BITS-1:0] end_reg;
 
   // ------------------------------------------------------------ bit select
-  assign bit_first = live_first & buffer_reg[ptr_reg];
-  assign bit_second = live_second & buffer_reg[ptr_second];
-  assign have_first = !live_first | loaded_reg[ptr_reg[PTR_BITS-1]];
-  assign have_second = !live_second | loaded_reg[ptr_second[PTR_BITS-1]];
+  // Word w of the array sits in half w mod 2, so the low six position bits
+  // index the buffer directly.
+  wire [   POS_BITS-1:0] position_second = position_reg + POS_ONE;
+  wire [            5:0] index_first = position_reg[5:0];
+  wire [            5:0] index_second = position_second[5:0];
+  wire                   live_first = (position_reg != end_reg);
+  wire                   live_second = live_first && (position_second != end_reg);
+  wire                   half = index_first[5];
+  wire                   fill_half = half ^ loaded_reg[half];
+  wire [            1:0] take_count;
+
+  assign bit_first = live_first & buffer_reg[index_first];
+  assign bit_second = live_second & buffer_reg[index_second];
+  assign have_first = !live_first | loaded_reg[half];
+  assign have_second = !live_second | loaded_reg[index_second[5]];
   assign full = &loaded_reg;
   assign pending = pending_reg;
+  assign position = position_reg[FUSE_WORD_BITS+4:0];
+  assign end_position = end_reg;
+  assign live = live_first;
   assign word = buffer_reg[HALF_BITS-1:0];
 
-  // the pointer stops at the end of the block, so no read is made past it
+  // the position stops at the end, so no read is made for bits past it
   assign take_count = !live_first ? 2'd0 :
                       (take_two && live_second) ? 2'd2 :
                       (take_one || take_two) ? 2'd1 : 2'd0;
 
   // ---------------------------------------------------------------- fetch
-  assign fetch = fetch_enable && !load && !pending_reg && !loaded_reg[fill_half_reg];
-  assign rd_req = fetch;
-  assign rd_addr = fetch_addr_reg;
+  // A read in flight for the next word keeps its address when the position
+  // crosses into that word, because the current half is then the unloaded one.
+  assign rd_req = fetch_enable && !load && !pending_reg && !full;
+  assign rd_addr = position_reg[FUSE_WORD_BITS+4:5] +
+                   {{(FUSE_WORD_BITS - 1) {1'b0}}, loaded_reg[half]};
 
   // ----------------------------------------------------------- next state
   always @* begin
-    loaded_next     = loaded_reg;
-    ptr_next        = ptr_reg;
-    fill_half_next  = fill_half_reg;
-    fetch_addr_next = fetch_addr_reg;
-    pending_next    = pending_reg;
-    left_next       = left_reg;
+    loaded_next   = loaded_reg;
+    pending_next  = pending_reg;
+    position_next = position_reg + {{(POS_BITS - 2) {1'b0}}, take_count};
 
     if (load) begin
-      loaded_next     = 2'b00;
-      ptr_next        = {1'b0, load_start[4:0]};
-      fill_half_next  = 1'b0;
-      fetch_addr_next = load_start[FUSE_WORD_BITS+4:5];
-      pending_next    = 1'b0;
-      left_next       = load_length;
+      loaded_next   = 2'b00;
+      pending_next  = 1'b0;
+      position_next = load_position;
     end else begin
-      ptr_next  = ptr_reg + {{(PTR_BITS - 2) {1'b0}}, take_count};
-      left_next = left_reg - {{(POS_BITS - 2) {1'b0}}, take_count};
-      if (ptr_next[PTR_BITS-1] != ptr_reg[PTR_BITS-1]) begin
-        loaded_next[ptr_reg[PTR_BITS-1]] = 1'b0;
+      if (position_next[5] != half) begin
+        loaded_next[half] = 1'b0;
       end
-
-      if (fetch) begin
+      if (rd_req) begin
         pending_next = 1'b1;
       end
       if (pending_reg && rd_sample) begin
-        pending_next               = 1'b0;
-        loaded_next[fill_half_reg] = 1'b1;
-        fill_half_next             = !fill_half_reg;
-        fetch_addr_next            = fetch_addr_reg + WORD_ONE;
+        pending_next           = 1'b0;
+        loaded_next[fill_half] = 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      loaded_reg    <= 2'b00;
-      fill_half_reg <= 1'b0;
-      pending_reg   <= 1'b0;
+      loaded_reg  <= 2'b00;
+      pending_reg <= 1'b0;
     end else begin
-      loaded_reg    <= loaded_next;
-      fill_half_reg <= fill_half_next;
-      pending_reg   <= pending_next;
+      loaded_reg  <= loaded_next;
+      pending_reg <= pending_next;
     end
   end
 
-  // pointers, set by every load
+  // position and end, set by every load before use
   always @(posedge clk) begin
-    ptr_reg        <= ptr_next;
-    fetch_addr_reg <= fetch_addr_next;
-    left_reg       <= left_next;
+    position_reg <= position_next;
+    if (load && load_limit) begin
+      end_reg <= load_end_position;
+    end
   end
 
   // ----------------------------------------------------------- word store
   always @(posedge clk) begin
     if (rd_sample) begin
-      if (pending_reg && fill_half_reg) begin
+      if (pending_reg && fill_half) begin
         buffer_reg[2*HALF_BITS-1:HALF_BITS] <= rd_data;
       end else begin
         buffer_reg[HALF_BITS-1:0] <= rd_data;
