@@ -102,17 +102,18 @@ module hb_fuse_formal (
 
   // ================================================================ window
   // The window is taken from the controller when it is fixed, before the
-  // first pulse, and kept here until the programming ends. Every pulse must
-  // fall inside this copy: header k's word or the data span.
-  wire        window_valid = u_fuse.window_valid_reg;
-  wire        window_header = u_fuse.window_header_reg;
-  wire [12:0] window_start = u_fuse.data_start_reg;
-  wire [12:0] window_end = u_fuse.window_end_reg;
+  // first pulse, and kept here until the programming ends: header k's word
+  // and the data span from the data start for the block's length. Every
+  // pulse must fall inside this copy.
+  wire        window_valid = u_fuse.window_valid;
+  wire        window_header = u_fuse.window_header;
+  wire [12:0] window_start = u_fuse.data_start;
+  wire [13:0] window_end = {1'b0, u_fuse.data_start} + {1'b0, u_fuse.block_length};
 
   reg         copy_valid_reg;
   reg         copy_header_reg;
   reg  [12:0] copy_start_reg;
-  reg  [12:0] copy_end_reg;
+  reg  [13:0] copy_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n || fuse_prog_done) begin
@@ -125,41 +126,56 @@ module hb_fuse_formal (
     end
   end
 
-  wire [12:0] pulse_position = {6'd0, m_fuse_prog_addr};
+  wire [13:0] pulse_position = {7'd0, m_fuse_prog_addr};
   wire pulse_in_header = m_fuse_prog_addr[ADDR_BITS-1:5] == {{(ADDR_BITS - 6) {1'b0}}, copy_header_reg};
-  wire pulse_in_data = pulse_position >= copy_start_reg && pulse_position < copy_end_reg;
+  wire pulse_in_data = pulse_position >= {1'b0, copy_start_reg} && pulse_position < copy_end_reg;
 
   // the window lies in the directory and the data area of the array
   wire window_placed = copy_header_reg < FUSE_BLOCKS && copy_start_reg >= DATA_FIRST &&
-      copy_end_reg <= FUSE_BITS && copy_start_reg <= copy_end_reg;
+      copy_end_reg <= FUSE_BITS;
 
   a_pulse_in_window : assert property (@(posedge clk) !m_fuse_prog ||
       (copy_valid_reg && window_placed && (pulse_in_header || pulse_in_data)));
 
   // ================================================================ lemmas
-  // Inductive helpers for the proof above, each proved with it. The state
-  // codes are those of hb_fuse: 8 LENGTH, 9 DECIDE, 10 HEADER to 18 FINISH.
-  wire [4:0] state = u_fuse.state_reg;
-  wire       programming = state >= 5'd10 && state <= 5'd18;
-  wire       pulse_high = u_fuse.u_pulse.prog_reg;
-  wire [12:0] pulse_held = {6'd0, u_fuse.u_pulse.addr_reg};
-  wire window_same = window_header == copy_header_reg && window_start == copy_start_reg &&
+  // Inductive helpers for the proof above, each proved with it. Program
+  // states of hb_fuse_program: 5 HEADER, 6 DATA, 7 to 9 verify, 10 COMMIT,
+  // up to 13 FINISH.
+  wire [ 3:0] state = u_fuse.u_program.state_reg;
+  wire [12:0] position = u_fuse.u_window.position_reg;
+  wire [12:0] stop = u_fuse.u_window.end_reg;
+  wire        pulse_high = u_fuse.u_pulse.prog_reg;
+  wire [13:0] pulse_held = {7'd0, u_fuse.u_pulse.addr_reg};
+  wire        window_same = window_header == copy_header_reg && window_start == copy_start_reg &&
       window_end == copy_end_reg;
-  wire held_in_window = window_valid &&
-      (pulse_held[ADDR_BITS-1:5] == {{(ADDR_BITS - 6) {1'b0}}, window_header} ||
-       (pulse_held >= window_start && pulse_held < window_end));
+  wire        held_in_window = pulse_held[ADDR_BITS-1:5] ==
+      {{(ADDR_BITS - 6) {1'b0}}, copy_header_reg} ||
+      (pulse_held >= {1'b0, copy_start_reg} && pulse_held < copy_end_reg);
+  wire        header_position = position[12:5] == {7'd0, window_header} &&
+      position[4:0] <= 5'd28;
+  wire        data_position = position >= window_start && {1'b0, position} <= window_end;
 
   a_scan_start : assert property (@(posedge clk) !rst_n || u_fuse.u_scan.start_reg >= DATA_FIRST);
-  a_start_measured : assert property (@(posedge clk) !rst_n ||
-      !(window_valid || state == 5'd8 || state == 5'd9) || window_start >= DATA_FIRST);
-  a_window_state : assert property (@(posedge clk) !rst_n || !window_valid || programming);
+  a_ready_quiet : assert property (@(posedge clk) !rst_n || !u_fuse.ready ||
+      u_fuse.u_reload.state_reg == 3'd5);
+  a_program_idle : assert property (@(posedge clk) !rst_n || u_fuse.ready || state == 4'd0);
+  a_start_published : assert property (@(posedge clk) !rst_n ||
+      u_fuse.u_reload.state_reg < 3'd2 || window_start >= DATA_FIRST);
+  a_window_state : assert property (@(posedge clk) !rst_n || !window_valid ||
+      (u_fuse.ready && state >= 4'd5 && state <= 4'd13));
   a_window_placed : assert property (@(posedge clk) !rst_n || !window_valid ||
-      (window_start <= window_end && window_end <= FUSE_BITS));
+      (window_start >= DATA_FIRST && window_end <= FUSE_BITS && {1'b0, stop} == window_end));
+  a_header_position : assert property (@(posedge clk) !rst_n || !window_valid || state != 4'd5 ||
+      header_position);
+  a_data_position : assert property (@(posedge clk) !rst_n || !window_valid ||
+      state < 4'd6 || state > 4'd9 || data_position);
+  a_commit_position : assert property (@(posedge clk) !rst_n || !window_valid || state != 4'd10 ||
+      position == {7'd0, window_header, 5'd31});
   a_window_copied : assert property (@(posedge clk) !rst_n || !copy_valid_reg || !window_valid ||
       window_same);
   a_copy_ends : assert property (@(posedge clk) !rst_n || !copy_valid_reg || window_valid ||
       (fuse_prog_done && !pulse_high));
-  a_first_window_cycle : assert property (@(posedge clk) !rst_n || copy_valid_reg || !pulse_high);
+  a_copy_first : assert property (@(posedge clk) !rst_n || copy_valid_reg || !pulse_high);
   a_pulse_held : assert property (@(posedge clk) !rst_n || !pulse_high || held_in_window);
 
 endmodule

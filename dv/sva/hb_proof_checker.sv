@@ -40,7 +40,7 @@ module hb_proof_checker #(
     input logic                      window_valid,
     input logic [   HEADER_BITS-1:0] window_header,
     input logic [              12:0] window_start,
-    input logic [              12:0] window_end
+    input logic [              12:0] block_length
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -119,11 +119,13 @@ module hb_proof_checker #(
 
   // ========================================================= program window
   // The window is copied when hb_fuse fixes it, before the first pulse, and
-  // every pulse until the end of the programming must fall inside the copy.
+  // every pulse until the end of the programming must fall inside the copy:
+  // header k's word and the data span from the data start for the block's
+  // length.
   logic                   copy_valid_q;
   logic [HEADER_BITS-1:0] copy_header_q;
   logic [           12:0] copy_start_q;
-  logic [           12:0] copy_end_q;
+  logic [           13:0] copy_end_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || fuse_prog_done) begin
@@ -132,15 +134,15 @@ module hb_proof_checker #(
       copy_valid_q  <= 1'b1;
       copy_header_q <= window_header;
       copy_start_q  <= window_start;
-      copy_end_q    <= window_end;
+      copy_end_q    <= {1'b0, window_start} + {1'b0, block_length};
     end
   end
 
-  wire [12:0] pulse_position = 13'(m_fuse_prog_addr);
+  wire [13:0] pulse_position = 14'(m_fuse_prog_addr);
   wire pulse_in_header = 32'(m_fuse_prog_addr[ADDR_BITS-1:5]) == 32'(copy_header_q);
-  wire pulse_in_data = pulse_position >= copy_start_q && pulse_position < copy_end_q;
+  wire pulse_in_data = pulse_position >= 14'(copy_start_q) && pulse_position < copy_end_q;
   wire window_placed = 32'(copy_header_q) < FUSE_BLOCKS && 32'(copy_start_q) >= DATA_FIRST &&
-      32'(copy_end_q) <= FUSE_BITS && copy_start_q <= copy_end_q;
+      32'(copy_end_q) <= FUSE_BITS;
 
   a_pulse_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,8 +179,8 @@ bind hb_bisr hb_proof_checker #(
     .fuse_prog_done  (fuse_prog_done),
     .m_fuse_prog     (m_fuse_prog),
     .m_fuse_prog_addr(m_fuse_prog_addr),
-    .window_valid    (u_fuse.window_valid_reg),
-    .window_header   (u_fuse.window_header_reg),
-    .window_start    (u_fuse.data_start_reg),
-    .window_end      (u_fuse.window_end_reg)
+    .window_valid    (u_fuse.window_valid),
+    .window_header   (u_fuse.window_header),
+    .window_start    (u_fuse.data_start),
+    .block_length    (u_fuse.block_length)
 );
