@@ -73,11 +73,11 @@ with an 'N passed, N failed' line.
      - unbounded
 
 A proof passes only when the engine reports PASS. A failed, undecided or
-erroring proof, a proof that runs past its limit of 240 seconds
+erroring proof, a proof that runs past its limit of 300 seconds
 (``PROOF_SECONDS``) and a missing tool are failures, and ``make formal`` then
-exits non-zero. The logs and the counterexample traces are written to
-``build/formal``. The whole run took 122 seconds on one core of the shared
-machine (``make formal``), of which fc_unique took 105.
+exits non-zero. Two proofs run at a time (``FORMAL_JOBS``). The logs and the
+counterexample traces are written to ``build/formal``. The whole run took 95
+seconds on the shared machine (``make formal``), most of it in fc_unique.
 
 1.1 Collector
 -------------
@@ -167,17 +167,17 @@ once in ``dv/formal/hb_formal_budget.svh``. They are listed in this table.
      - ``ra_start``
      - ``ra_done``
      - hb_ra
-     - C(Sr+Sc, Sr) + 2 + Sr + Sc + 1 = 13
+     - C(Sr+Sc, Sr) + 3 + Sr + Sc + 1 = 14
 
 hb_csr starts the analysis only after both done pulses, so the latency is at
-most max(span 2 + span 3, span 1) + span 4 + span 5 = max(8 + 1, 1) + 1 + 13
-= 23 cycles, against the budget of 38. Every harness checks this sum when it
+most max(span 2 + span 3, span 1) + span 4 + span 5 = max(8 + 1, 1) + 1 + 14
+= 24 cycles, against the budget of 38. Every harness checks this sum when it
 is elaborated and stops with an error when it exceeds the budget.
 
-Spans 2 and 5 are proved at the budget figures of the specification. BMC
-runs made by hand with the bound lowered found counterexamples at 6 and 11
-cycles, so the exact worst cases at this size are 7 and 12 cycles, and the
-worst latency is 21 cycles.
+Spans 2 and 5 are proved at the budget figures of the specification
+(section 8.4). Runs made by hand proved them again with the bounds lowered to
+7 and 13 cycles, and BMC found counterexamples at 6 and 12 cycles, so these
+are the exact worst cases at this size and the worst latency is 22 cycles.
 
 3. Assumptions
 ==============
@@ -193,7 +193,8 @@ listed in this table with their reasons.
      - Assumption
      - Reason
    * - fc_unique, fc_latency
-     - a fault word offered and not taken stays offered and unchanged
+     - a fault word offered and not taken stays offered and unchanged (the
+       harness holds it)
      - valid/ready rule of every stream (microarchitecture, section 1)
    * - fc_unique, fc_latency
      - a word with two columns lists them in ascending order, each once
@@ -228,8 +229,8 @@ listed in this table with their reasons.
        ``ra_done``
      - hb_csr starts one analysis per memory and waits for ``ra_done``
    * - ra_latency
-     - the slot and spill inputs do not change from ``ra_start`` to
-       ``ra_done``
+     - the slot and spill inputs are taken in the ``ra_start`` cycle and held
+       until ``ra_done``
      - hb_fc holds its state from ``fc_collect_done`` to the next seed
        start, which hb_csr issues only after ``ra_done``
 

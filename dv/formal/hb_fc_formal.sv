@@ -18,11 +18,11 @@ module hb_fc_formal (
     input wire [1:0] log_col_multi,
     input wire [5:0] log_col_line,
     input wire [3:0] log_cross,
-    input wire s_fw_valid,
-    input wire [2:0] s_fw_row,
-    input wire [1:0] s_fw_count,
-    input wire [5:0] s_fw_cols,
-    input wire s_fw_last
+    input wire s_fw_valid_in,
+    input wire [2:0] s_fw_row_in,
+    input wire [1:0] s_fw_count_in,
+    input wire [5:0] s_fw_cols_in,
+    input wire s_fw_last_in
 );
 
   `include "hb_defs.vh"
@@ -33,6 +33,11 @@ module hb_fc_formal (
   localparam int CB = F_COL_BITS;
 
   // ---------------------------------------------------------------- unit
+  wire                    s_fw_valid;
+  wire [             2:0] s_fw_row;
+  wire [             1:0] s_fw_count;
+  wire [             5:0] s_fw_cols;
+  wire                    s_fw_last;
   wire                    fc_seed_done;
   wire                    fc_collect_done;
   wire                    fc_aborted;
@@ -111,12 +116,19 @@ module hb_fc_formal (
     if (first_reg) assume (!rst_n);
   end
 
-  // A beat offered and not taken stays offered and unchanged.
+  // A beat offered and not taken stays offered and unchanged, so the free
+  // beat is only taken up when the previous one has gone.
   reg       held_reg;
   reg [2:0] held_row_reg;
   reg [1:0] held_count_reg;
   reg [5:0] held_cols_reg;
   reg       held_last_reg;
+
+  assign s_fw_valid = held_reg || s_fw_valid_in;
+  assign s_fw_row = held_reg ? held_row_reg : s_fw_row_in;
+  assign s_fw_count = held_reg ? held_count_reg : s_fw_count_in;
+  assign s_fw_cols = held_reg ? held_cols_reg : s_fw_cols_in;
+  assign s_fw_last = held_reg ? held_last_reg : s_fw_last_in;
 
   always @(posedge clk) begin
     held_reg       <= rst_n && s_fw_valid && !s_fw_ready;
@@ -124,16 +136,6 @@ module hb_fc_formal (
     held_count_reg <= s_fw_count;
     held_cols_reg  <= s_fw_cols;
     held_last_reg  <= s_fw_last;
-  end
-
-  always @* begin
-    if (rst_n && held_reg) begin
-      assume (s_fw_valid);
-      assume (s_fw_row == held_row_reg);
-      assume (s_fw_count == held_count_reg);
-      assume (s_fw_cols == held_cols_reg);
-      assume (s_fw_last == held_last_reg);
-    end
   end
 
   // failing columns of a word are listed once each, in ascending order

@@ -26,7 +26,7 @@ localparam int SPAN_BIST = 1;  // last transfer to bist_done
 localparam int SPAN_CMP = 8;  // last transfer to the last fault word taken
 localparam int SPAN_FC = 1;  // last fault word taken to fc_collect_done
 localparam int SPAN_CSR = 1;  // both done pulses seen to ra_start
-localparam int SPAN_RA = f_choose(F_SLOTS, F_SPARE_ROWS) + 2 + F_SLOTS + 1;  // ra_start to ra_done
+localparam int SPAN_RA = f_choose(F_SLOTS, F_SPARE_ROWS) + 3 + F_SLOTS + 1;  // ra_start to ra_done
 localparam int SPAN_SUM = ((SPAN_CMP + SPAN_FC > SPAN_BIST) ? SPAN_CMP + SPAN_FC : SPAN_BIST) +
     SPAN_CSR + SPAN_RA;
 

@@ -7,25 +7,34 @@ module hb_ra_formal (
     input wire rst_n,
     input wire ra_start,
     input wire ra_abort,
-    input wire [15:0] slot_kind,
-    input wire [11:0] slot_row,
-    input wire [11:0] slot_col,
-    input wire [3:0] rspill_valid,
-    input wire [11:0] rspill_col,
-    input wire [3:0] rspill_ptr_valid,
-    input wire [7:0] rspill_ptr,
-    input wire [3:0] cspill_valid,
-    input wire [11:0] cspill_row,
-    input wire [3:0] cspill_ptr_valid,
-    input wire [7:0] cspill_ptr,
+    input wire [15:0] slot_kind_in,
+    input wire [11:0] slot_row_in,
+    input wire [11:0] slot_col_in,
+    input wire [3:0] rspill_valid_in,
+    input wire [11:0] rspill_col_in,
+    input wire [3:0] rspill_ptr_valid_in,
+    input wire [7:0] rspill_ptr_in,
+    input wire [3:0] cspill_valid_in,
+    input wire [11:0] cspill_row_in,
+    input wire [3:0] cspill_ptr_valid_in,
+    input wire [7:0] cspill_ptr_in,
     input wire m_res_ready
 );
 
   `include "hb_formal_budget.svh"
 
-  localparam int STATE_BITS = 16 + 12 + 12 + 4 + 12 + 4 + 8 + 4 + 12 + 4 + 8;
-
   // ---------------------------------------------------------------- unit
+  wire [15:0] slot_kind;
+  wire [11:0] slot_row;
+  wire [11:0] slot_col;
+  wire [ 3:0] rspill_valid;
+  wire [11:0] rspill_col;
+  wire [ 3:0] rspill_ptr_valid;
+  wire [ 7:0] rspill_ptr;
+  wire [ 3:0] cspill_valid;
+  wire [11:0] cspill_row;
+  wire [ 3:0] cspill_ptr_valid;
+  wire [ 7:0] cspill_ptr;
   wire       ra_done;
   wire       ra_repairable;
   wire       ra_has_new;
@@ -82,26 +91,10 @@ module hb_ra_formal (
 
   // A search runs from ra_start to ra_done, and the next start comes no
   // earlier than that done pulse.
-  reg                  running_reg;
-  reg [           5:0] elapsed_reg;
-  reg [STATE_BITS-1:0] state_reg;
-
-  wire [STATE_BITS-1:0] state = {
-    slot_kind,
-    slot_row,
-    slot_col,
-    rspill_valid,
-    rspill_col,
-    rspill_ptr_valid,
-    rspill_ptr,
-    cspill_valid,
-    cspill_row,
-    cspill_ptr_valid,
-    cspill_ptr
-  };
+  reg       running_reg;
+  reg [5:0] elapsed_reg;
 
   always @(posedge clk) begin
-    state_reg <= state;
     if (!rst_n) begin
       running_reg <= 1'b0;
       elapsed_reg <= 6'd0;
@@ -120,10 +113,31 @@ module hb_ra_formal (
   end
 
   // hb_fc holds its state from fc_collect_done to the next seed start, and
-  // no seed start comes before ra_done.
-  always @* begin
-    if (rst_n && running_reg && !ra_start) assume (state == state_reg);
-  end
+  // no seed start comes before ra_done. The free state is therefore taken in
+  // the start cycle and held while the search runs.
+  localparam int STATE_BITS = 16 + 12 + 12 + 4 + 12 + 4 + 8 + 4 + 12 + 4 + 8;
+
+  wire [STATE_BITS-1:0] state_in = {
+    slot_kind_in,
+    slot_row_in,
+    slot_col_in,
+    rspill_valid_in,
+    rspill_col_in,
+    rspill_ptr_valid_in,
+    rspill_ptr_in,
+    cspill_valid_in,
+    cspill_row_in,
+    cspill_ptr_valid_in,
+    cspill_ptr_in
+  };
+
+  reg  [STATE_BITS-1:0] state_reg;
+  wire [STATE_BITS-1:0] state = (running_reg && !ra_start) ? state_reg : state_in;
+
+  always @(posedge clk) state_reg <= state;
+
+  assign {slot_kind, slot_row, slot_col, rspill_valid, rspill_col, rspill_ptr_valid, rspill_ptr,
+          cspill_valid, cspill_row, cspill_ptr_valid, cspill_ptr} = state;
 
   // ================================================================ latency
   a_done_in_budget : assert property (@(posedge clk) !rst_n || !running_reg ||

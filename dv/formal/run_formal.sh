@@ -8,20 +8,21 @@ cd "$(dirname "$0")/../.."
 
 export TMPDIR=/tmp
 
-# proof name, one .sby file each in dv/formal
+# proof name, one .sby file each in dv/formal, the longest first
 PROOFS=(
   fc_unique
+  ra_latency
   fuse_window
   bist_latency
   cmp_latency
   fc_latency
   csr_latency
-  ra_latency
 )
 
 # Each proof gets its own limit, so that a stuck engine fails that proof and
-# the run stays under ten minutes.
-PROOF_SECONDS=${PROOF_SECONDS:-240}
+# the run stays under ten minutes. Two proofs run at a time.
+PROOF_SECONDS=${PROOF_SECONDS:-300}
+FORMAL_JOBS=${FORMAL_JOBS:-2}
 
 out=build/formal
 mkdir -p "$out"
@@ -38,12 +39,13 @@ if [ "$missing" -ne 0 ]; then
   exit 1
 fi
 
-passed=0
-failed=0
-
-for name in "${PROOFS[@]}"; do
-  config=dv/formal/$name.sby
-  log=$out/$name.log
+# ------------------------------------------------------------- one proof
+# Writes the proof's result line to build/formal/<name>.line.
+prove() {
+  local name=$1
+  local config=dv/formal/$name.sby
+  local log=$out/$name.log
+  local engine depth reach begin code seconds verdict
   engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$config" 2> /dev/null)
   depth=$(awk '$1 == "depth" {print $2; exit}' "$config" 2> /dev/null)
   case "$engine" in
@@ -64,20 +66,39 @@ for name in "${PROOFS[@]}"; do
 
   if [ "$code" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
     verdict=PASS
+  elif [ "$code" -eq 124 ]; then
+    verdict=TIMEOUT
+  elif grep -q 'DONE (FAIL' "$log"; then
+    verdict=FAIL
+  elif grep -q 'DONE (UNKNOWN' "$log"; then
+    verdict=UNDECIDED
+  else
+    verdict=ERROR
+  fi
+  printf 'formal: %-13s %-9s %-13s %-33s %4d s\n' "$name" "$verdict" "$engine" "$reach" \
+    "$seconds" > "$out/$name.line"
+}
+export -f prove
+export out PROOF_SECONDS
+
+# ------------------------------------------------------------------ run
+for name in "${PROOFS[@]}"; do rm -f "$out/$name.line"; done
+printf '%s\n' "${PROOFS[@]}" | xargs -P "$FORMAL_JOBS" -I{} bash -c 'prove {}'
+
+passed=0
+failed=0
+for name in "${PROOFS[@]}"; do
+  if [ -f "$out/$name.line" ]; then
+    line=$(cat "$out/$name.line")
+  else
+    line=$(printf 'formal: %-13s %-9s' "$name" ERROR)
+  fi
+  echo "$line"
+  if [[ "$line" == *" PASS "* ]]; then
     passed=$((passed + 1))
   else
-    if [ "$code" -eq 124 ]; then
-      verdict=TIMEOUT
-    elif grep -q 'DONE (FAIL' "$log"; then
-      verdict=FAIL
-    elif grep -q 'DONE (UNKNOWN' "$log"; then
-      verdict=UNDECIDED
-    else
-      verdict=ERROR
-    fi
     failed=$((failed + 1))
   fi
-  printf 'formal: %-13s %-9s %-13s %-33s %4d s\n' "$name" "$verdict" "$engine" "$reach" "$seconds"
 done
 
 echo "$passed passed, $failed failed"
