@@ -92,4 +92,9 @@ module hb_bist_formal (
   a_done_after_last : assert property (@(posedge clk) !rst_n || !last_taken_reg ||
       (bist_done && bist_last_issue));
 
+  // the property above checks the next cycle only
+  if (SPAN_BIST != 1) begin : g_span_fixed
+    $error("SPAN_BIST must be 1 for this harness");
+  end
+
 endmodule

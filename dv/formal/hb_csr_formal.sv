@@ -166,4 +166,9 @@ module hb_csr_formal (
 
   a_start_after_done : assert property (@(posedge clk) !rst_n || !both_seen_reg || ra_start);
 
+  // the property above checks the next cycle only
+  if (SPAN_CSR != 1) begin : g_span_fixed
+    $error("SPAN_CSR must be 1 for this harness");
+  end
+
 endmodule

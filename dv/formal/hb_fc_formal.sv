@@ -203,4 +203,9 @@ module hb_fc_formal (
   a_done_after_last : assert property (@(posedge clk) !rst_n || !last_taken_reg || fc_collect_done);
 `endif
 
+  // the property above checks the next cycle only
+  if (SPAN_FC != 1) begin : g_span_fixed
+    $error("SPAN_FC must be 1 for this harness");
+  end
+
 endmodule
