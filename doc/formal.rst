@@ -243,6 +243,12 @@ made by hand without it found a duplicate cell at step 20, where a word that
 lists one column twice stores the cell both as a new pivot and as that
 pivot's row spill.
 
+Cover runs made by hand reached the start of spans 1, 3 and 4 (steps 20, 21
+and 13), so those short proofs do not pass for want of a trigger. A cover of
+a program pulse in fuse_window lies past the reload of 248 cycles and was not
+reached by BMC within the three minutes tried. The fuse tests of the
+testbench program and commit blocks with the same check bound in (section 5).
+
 4. Limits
 =========
 
