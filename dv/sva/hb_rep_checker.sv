@@ -310,6 +310,44 @@ module hb_rep_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_ring_valid && !s_ring_enable && set_fused_q |-> s_ring_fused == written_enable_q);
 
+  // ------------------------------------------------------------ fused bits
+  // Reference copy of every entry's fused bit, written from the enable as it
+  // goes back into the chain in a set-fused rotation.
+  localparam int SLOTS = SPARE_ROWS + SPARE_COLS;
+
+  logic        [SLOTS-1:0] fused_model_q    [MEMORIES];
+  logic        [SLOTS-1:0] fused_of_command;
+  int unsigned             ring_slot;
+  int unsigned             unfused_expected;
+
+  assign ring_slot = s_ring_entry_row ? 32'(s_ring_entry) : SPARE_ROWS + 32'(s_ring_entry);
+  assign fused_of_command = fused_model_q[memory_q];
+
+  always_comb begin
+    unfused_expected = 0;
+    for (int entry = 0; entry < SPARE_ROWS; entry++)
+    unfused_expected += 32'(inuse_row_en[entry] && !fused_of_command[entry]);
+    for (int entry = 0; entry < SPARE_COLS; entry++)
+    unfused_expected += 32'(inuse_col_en[entry] && !fused_of_command[SPARE_ROWS+entry]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int memory = 0; memory < MEMORIES; memory++) fused_model_q[memory] <= '0;
+    end else if (s_ring_valid && s_ring_enable && set_fused_q) begin
+      fused_model_q[s_ring_memory][ring_slot] <= written;
+    end
+  end
+
+  // the fused bit shown with every chain bit is the entry's own
+  a_ring_fused_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ring_valid |-> s_ring_fused == fused_model_q[s_ring_memory][ring_slot]);
+
+  a_unfused_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_done |-> 32'(rep_unfused) == unfused_expected);
+
   a_ring_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) s_ring_done |=> !s_ring_done);
 

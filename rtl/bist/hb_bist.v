@@ -415,77 +415,50 @@ module hb_bist #(
   // ----------------------------------------------------------------- registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      launch_reg       <= 1'b0;
-      done_reg         <= 1'b0;
-      array_reg        <= 1'b0;
-      order_reg        <= 1'b0;
-      background_reg   <= BG_SOLID;
-      memory_reg       <= {MEM_BITS{1'b0}};
-      rows_last_reg    <= {ROW_BITS{1'b0}};
-      rows_penult_reg  <= {ROW_BITS{1'b0}};
-      rows_one_reg     <= 1'b0;
-      spare_last_reg   <= {ROW_BITS{1'b0}};
-      spare_penult_reg <= {ROW_BITS{1'b0}};
-      spare_one_reg    <= 1'b0;
-      spare_zero_reg   <= 1'b1;
-      cols_zero_reg    <= 1'b1;
-      mask_reg         <= {HB_MUX_BITS{1'b0}};
+      launch_reg <= 1'b0;
+      done_reg   <= 1'b0;
+      valid_reg  <= 1'b0;
     end else begin
       launch_reg <= launch_next;
       done_reg   <= done_next;
-      if (start_accept) begin
-        array_reg <= bist_array;
-        order_reg <= bist_order;
-        background_reg <= bist_background;
-        memory_reg <= bist_memory;
-        {rows_last_reg, rows_penult_reg, rows_one_reg, spare_last_reg, spare_penult_reg,
-         spare_one_reg, spare_zero_reg, cols_zero_reg, mask_reg} <= geometry;
-      end
+      valid_reg  <= valid_next;
     end
   end
 
+  // session settings, taken at the start and used only while busy
   always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg       <= 1'b0;
-      write_reg       <= 1'b0;
-      invert_reg      <= 1'b0;
-      row_reg         <= {ROW_BITS{1'b0}};
-      mux_reg         <= {HB_MUX_BITS{1'b0}};
-      spare_row_reg   <= 1'b0;
-      spare_col_reg   <= 1'b0;
-      phase_reg       <= PHASE_SPARE_ROW;
-      last_reg        <= 1'b0;
-      row_end_reg     <= 1'b0;
-      op_index_reg    <= {OP_BITS{1'b0}};
-      op_final_reg    <= {OP_BITS{1'b0}};
-      ops_reg         <= {OPS_BITS{1'b0}};
-      down_reg        <= 1'b0;
-      next_exists_reg <= 1'b0;
-      next_down_reg   <= 1'b0;
-      next_final_reg  <= {OP_BITS{1'b0}};
-      next_ops_reg    <= {OPS_BITS{1'b0}};
-      fetch_reg       <= {FETCH_BITS{1'b0}};
-    end else begin
-      valid_reg       <= valid_next;
-      write_reg       <= write_next;
-      invert_reg      <= invert_next;
-      row_reg         <= row_next;
-      mux_reg         <= mux_next;
-      spare_row_reg   <= spare_row_next;
-      spare_col_reg   <= spare_col_next;
-      phase_reg       <= phase_next;
-      last_reg        <= last_next;
-      row_end_reg     <= row_end_next;
-      op_index_reg    <= op_index_next;
-      op_final_reg    <= op_final_next;
-      ops_reg         <= ops_next;
-      down_reg        <= down_next;
-      next_exists_reg <= next_exists_next;
-      next_down_reg   <= next_down_next;
-      next_final_reg  <= next_final_next;
-      next_ops_reg    <= next_ops_next;
-      fetch_reg       <= fetch_next;
+    if (start_accept) begin
+      array_reg <= bist_array;
+      order_reg <= bist_order;
+      background_reg <= bist_background;
+      memory_reg <= bist_memory;
+      {rows_last_reg, rows_penult_reg, rows_one_reg, spare_last_reg, spare_penult_reg,
+       spare_one_reg, spare_zero_reg, cols_zero_reg, mask_reg} <= geometry;
     end
+  end
+
+  // Operation and element fields, loaded at every phase start and read only
+  // with m_op_valid. The last flag is formed with valid_next, so it is low
+  // whenever m_op_valid is.
+  always @(posedge clk) begin
+    write_reg       <= write_next;
+    invert_reg      <= invert_next;
+    row_reg         <= row_next;
+    mux_reg         <= mux_next;
+    spare_row_reg   <= spare_row_next;
+    spare_col_reg   <= spare_col_next;
+    phase_reg       <= phase_next;
+    last_reg        <= last_next;
+    row_end_reg     <= row_end_next;
+    op_index_reg    <= op_index_next;
+    op_final_reg    <= op_final_next;
+    ops_reg         <= ops_next;
+    down_reg        <= down_next;
+    next_exists_reg <= next_exists_next;
+    next_down_reg   <= next_down_next;
+    next_final_reg  <= next_final_next;
+    next_ops_reg    <= next_ops_next;
+    fetch_reg       <= fetch_next;
   end
 
   // ------------------------------------------------------------ last transfer

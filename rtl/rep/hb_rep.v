@@ -68,10 +68,6 @@ module hb_rep #(
 
   localparam integer MEM_BITS = (MEMORIES > 1) ? $clog2(MEMORIES) : 1;
   localparam integer SLOTS = SPARE_ROWS + SPARE_COLS;
-  localparam integer LINE_BITS = (ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS;
-  localparam integer BIT_INDEX_BITS = $clog2(LINE_BITS + 1);
-  localparam [BIT_INDEX_BITS-1:0] ROW_BIT_CODE = ROW_BITS[BIT_INDEX_BITS-1:0];
-  localparam [BIT_INDEX_BITS-1:0] COL_BIT_CODE = COL_BITS[BIT_INDEX_BITS-1:0];
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_INTAKE = 2'd1;
@@ -113,8 +109,6 @@ module hb_rep #(
   reg  [           1:0] state_reg;
   reg                   write_reg;
   reg  [  MEM_BITS-1:0] memory_reg;
-  reg  [SPARE_ROWS-1:0] present_row_reg;
-  reg  [SPARE_COLS-1:0] present_col_reg;
   reg                   ready_reg;
 
   wire                  command_start = rep_start && (state_reg == STATE_IDLE);
@@ -123,34 +117,19 @@ module hb_rep #(
   wire                  write_rotate = taken && s_res_last;
   wire                  command_done;
 
-  reg  [           3:0] rows_of_memory;
-  reg  [           3:0] cols_of_memory;
-  reg  [SPARE_ROWS-1:0] row_mask;
-  reg  [SPARE_COLS-1:0] col_mask;
-
-  always @* begin
-    rows_of_memory = MEM_SPARE_ROWS[rep_memory*4+:4];
-    cols_of_memory = MEM_SPARE_COLS[rep_memory*4+:4];
-    row_mask       = present_rows(rows_of_memory);
-    col_mask       = present_cols(cols_of_memory);
-  end
+  wire [SPARE_ROWS-1:0] present_row = present_rows(MEM_SPARE_ROWS[memory_reg*4+:4]);
+  wire [SPARE_COLS-1:0] present_col = present_cols(MEM_SPARE_COLS[memory_reg*4+:4]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= STATE_IDLE;
-      write_reg       <= 1'b0;
-      memory_reg      <= {MEM_BITS{1'b0}};
-      present_row_reg <= {SPARE_ROWS{1'b0}};
-      present_col_reg <= {SPARE_COLS{1'b0}};
-      ready_reg       <= 1'b0;
+      state_reg <= STATE_IDLE;
+      write_reg <= 1'b0;
+      ready_reg <= 1'b0;
     end else begin
       if (command_start) begin
-        write_reg       <= (rep_cmd == CMD_WRITE);
-        memory_reg      <= rep_memory;
-        present_row_reg <= row_mask;
-        present_col_reg <= col_mask;
-        ready_reg       <= (rep_cmd == CMD_WRITE);
-        state_reg       <= (rep_cmd == CMD_WRITE) ? STATE_INTAKE : STATE_ROTATE;
+        write_reg <= (rep_cmd == CMD_WRITE);
+        ready_reg <= (rep_cmd == CMD_WRITE);
+        state_reg <= (rep_cmd == CMD_WRITE) ? STATE_INTAKE : STATE_ROTATE;
       end else if (write_rotate) begin
         ready_reg <= 1'b0;
         state_reg <= STATE_ROTATE;
@@ -160,21 +139,25 @@ module hb_rep #(
     end
   end
 
+  // memory of the command, taken at its start
+  always @(posedge clk) begin
+    if (command_start) begin
+      memory_reg <= rep_memory;
+    end
+  end
+
   // ------------------------------------------------------------ rotation engine
-  wire                      position_shift;
-  wire [      MEM_BITS-1:0] position_memory;
-  wire                      position_col;
-  wire [               2:0] position_entry;
-  wire [BIT_INDEX_BITS-1:0] position_bit;
-  wire                      position_enable;
-  wire                      position_last;
-  wire                      chain_bit;
-  wire [MEMORIES*SLOTS-1:0] fused;
-  reg                       table_bit;
+  wire                position_shift;
+  wire [MEM_BITS-1:0] position_memory;
+  wire                position_col;
+  wire [         2:0] position_entry;
+  wire                position_enable;
+  wire                position_last;
+  wire                position_fused;
+  wire                chain_bit;
+  reg                 table_bit;
 
   hb_rep_ring #(
-      .SPARE_ROWS    (SPARE_ROWS),
-      .SPARE_COLS    (SPARE_COLS),
       .MEMORIES      (MEMORIES),
       .ROW_BITS      (ROW_BITS),
       .COL_BITS      (COL_BITS),
@@ -197,15 +180,13 @@ module hb_rep #(
       .position_memory (position_memory),
       .position_col    (position_col),
       .position_entry  (position_entry),
-      .position_bit    (position_bit),
       .position_enable (position_enable),
       .position_last   (position_last),
       .chain_bit       (chain_bit),
       .ring_valid      (s_ring_valid),
-      .ring_fused      (s_ring_fused),
+      .ring_fused      (position_fused),
       .ring_done       (s_ring_done),
       .command_done    (command_done),
-      .fused           (fused),
       .m_chain_shift   (m_chain_shift),
       .m_chain_si      (m_chain_si),
       .m_chain_update  (m_chain_update),
@@ -213,31 +194,33 @@ module hb_rep #(
   );
 
   // ------------------------------------------------------------ segment table
+  // Each entry holds its enable and its address as a shift register. A
+  // capture shifts the chain bits in, most significant first, and a write
+  // turns the address once around while its bits go out, so the table is
+  // the same after the write. The enable is never turned, so the counts
+  // stay put during a write.
   reg [SPARE_ROWS-1:0] row_en_reg;
   reg [SPARE_ROWS*ROW_BITS-1:0] row_addr_reg;
   reg [SPARE_COLS-1:0] col_en_reg;
   reg [SPARE_COLS*COL_BITS-1:0] col_addr_reg;
+  reg [SPARE_ROWS-1:0] row_fused_reg;
+  reg [SPARE_COLS-1:0] col_fused_reg;
 
-  reg [SPARE_ROWS-1:0] row_en_next;
-  reg [SPARE_ROWS*ROW_BITS-1:0] row_addr_next;
-  reg [SPARE_COLS-1:0] col_en_next;
-  reg [SPARE_COLS*COL_BITS-1:0] col_addr_next;
-
-  wire capture_shift = position_shift && (state_reg == STATE_ROTATE) && !write_reg
-                     && (position_memory == memory_reg);
+  wire segment_here = position_shift && (position_memory == memory_reg);
+  wire table_shift = segment_here && (state_reg == STATE_ROTATE);
 
   // new lines fill the lowest free usable entry
   reg [SPARE_ROWS-1:0] row_free;
   reg [SPARE_COLS-1:0] col_free;
   reg [SPARE_ROWS-1:0] row_pick;
   reg [SPARE_COLS-1:0] col_pick;
-  integer write_entry;
-  integer read_entry;
-  integer bit_index;
+  reg [SPARE_ROWS-1:0] row_here;
+  reg [SPARE_COLS-1:0] col_here;
+  integer entry;
 
   always @* begin
-    row_free = ~row_en_reg & ~ra_unusable_row & present_row_reg;
-    col_free = ~col_en_reg & ~ra_unusable_col & present_col_reg;
+    row_free = ~row_en_reg & ~ra_unusable_row & present_row;
+    col_free = ~col_en_reg & ~ra_unusable_col & present_col;
     row_pick = row_free & (~row_free + {{(SPARE_ROWS - 1) {1'b0}}, 1'b1});
     col_pick = col_free & (~col_free + {{(SPARE_COLS - 1) {1'b0}}, 1'b1});
     if (!taken || !s_res_row) begin
@@ -246,113 +229,101 @@ module hb_rep #(
     if (!taken || s_res_row) begin
       col_pick = {SPARE_COLS{1'b0}};
     end
-
-    row_en_next   = row_en_reg;
-    row_addr_next = row_addr_reg;
-    col_en_next   = col_en_reg;
-    col_addr_next = col_addr_reg;
-
-    if (capture_start) begin
-      row_en_next   = {SPARE_ROWS{1'b0}};
-      row_addr_next = {(SPARE_ROWS * ROW_BITS) {1'b0}};
-      col_en_next   = {SPARE_COLS{1'b0}};
-      col_addr_next = {(SPARE_COLS * COL_BITS) {1'b0}};
+    for (entry = 0; entry < SPARE_ROWS; entry = entry + 1) begin
+      row_here[entry] = !position_col && (position_entry == entry[2:0]);
     end
+    for (entry = 0; entry < SPARE_COLS; entry = entry + 1) begin
+      col_here[entry] = position_col && (position_entry == entry[2:0]);
+    end
+  end
 
-    for (write_entry = 0; write_entry < SPARE_ROWS; write_entry = write_entry + 1) begin
-      if (capture_shift && !position_col && position_entry == write_entry[2:0]
-          && position_enable) begin
-        row_en_next[write_entry] = chain_bit;
-      end
-      for (bit_index = 0; bit_index < ROW_BITS; bit_index = bit_index + 1) begin
-        if (capture_shift && !position_col && position_entry == write_entry[2:0]
-            && position_bit == ROW_BIT_CODE - bit_index[BIT_INDEX_BITS-1:0]) begin
-          row_addr_next[write_entry*ROW_BITS+bit_index] = chain_bit;
-        end
-      end
-      if (row_pick[write_entry]) begin
-        row_en_next[write_entry] = 1'b1;
-        row_addr_next[write_entry*ROW_BITS+:ROW_BITS] = s_res_addr[ROW_BITS-1:0];
+  // enables, cleared by every capture
+  always @(posedge clk) begin
+    for (entry = 0; entry < SPARE_ROWS; entry = entry + 1) begin
+      if (!rst_n || capture_start) begin
+        row_en_reg[entry] <= 1'b0;
+      end else if (row_pick[entry]) begin
+        row_en_reg[entry] <= 1'b1;
+      end else if (table_shift && !write_reg && row_here[entry] && position_enable) begin
+        row_en_reg[entry] <= chain_bit;
       end
     end
-
-    for (write_entry = 0; write_entry < SPARE_COLS; write_entry = write_entry + 1) begin
-      if (capture_shift && position_col && position_entry == write_entry[2:0]
-          && position_enable) begin
-        col_en_next[write_entry] = chain_bit;
-      end
-      for (bit_index = 0; bit_index < COL_BITS; bit_index = bit_index + 1) begin
-        if (capture_shift && position_col && position_entry == write_entry[2:0]
-            && position_bit == COL_BIT_CODE - bit_index[BIT_INDEX_BITS-1:0]) begin
-          col_addr_next[write_entry*COL_BITS+bit_index] = chain_bit;
-        end
-      end
-      if (col_pick[write_entry]) begin
-        col_en_next[write_entry] = 1'b1;
-        col_addr_next[write_entry*COL_BITS+:COL_BITS] = s_res_addr[COL_BITS-1:0];
+    for (entry = 0; entry < SPARE_COLS; entry = entry + 1) begin
+      if (!rst_n || capture_start) begin
+        col_en_reg[entry] <= 1'b0;
+      end else if (col_pick[entry]) begin
+        col_en_reg[entry] <= 1'b1;
+      end else if (table_shift && !write_reg && col_here[entry] && position_enable) begin
+        col_en_reg[entry] <= chain_bit;
       end
     end
   end
 
+  // addresses, valid with their enables
   always @(posedge clk) begin
-    if (!rst_n) begin
-      row_en_reg   <= {SPARE_ROWS{1'b0}};
-      row_addr_reg <= {(SPARE_ROWS * ROW_BITS) {1'b0}};
-      col_en_reg   <= {SPARE_COLS{1'b0}};
-      col_addr_reg <= {(SPARE_COLS * COL_BITS) {1'b0}};
-    end else begin
-      row_en_reg   <= row_en_next;
-      row_addr_reg <= row_addr_next;
-      col_en_reg   <= col_en_next;
-      col_addr_reg <= col_addr_next;
+    for (entry = 0; entry < SPARE_ROWS; entry = entry + 1) begin
+      if (row_pick[entry]) begin
+        row_addr_reg[entry*ROW_BITS+:ROW_BITS] <= s_res_addr[ROW_BITS-1:0];
+      end else if (table_shift && row_here[entry] && !position_enable) begin
+        row_addr_reg[entry*ROW_BITS+:ROW_BITS] <= {
+          row_addr_reg[entry*ROW_BITS+:ROW_BITS-1],
+          write_reg ? row_addr_reg[entry*ROW_BITS+ROW_BITS-1] : chain_bit
+        };
+      end
+    end
+    for (entry = 0; entry < SPARE_COLS; entry = entry + 1) begin
+      if (col_pick[entry]) begin
+        col_addr_reg[entry*COL_BITS+:COL_BITS] <= s_res_addr[COL_BITS-1:0];
+      end else if (table_shift && col_here[entry] && !position_enable) begin
+        col_addr_reg[entry*COL_BITS+:COL_BITS] <= {
+          col_addr_reg[entry*COL_BITS+:COL_BITS-1],
+          write_reg ? col_addr_reg[entry*COL_BITS+COL_BITS-1] : chain_bit
+        };
+      end
+    end
+  end
+
+  // Fused bits of the segment, copied as every rotation passes it, so that
+  // they follow the ring's own bits. They are read only with the enables.
+  always @(posedge clk) begin
+    for (entry = 0; entry < SPARE_ROWS; entry = entry + 1) begin
+      if (segment_here && row_here[entry]) begin
+        row_fused_reg[entry] <= position_fused;
+      end
+    end
+    for (entry = 0; entry < SPARE_COLS; entry = entry + 1) begin
+      if (segment_here && col_here[entry]) begin
+        col_fused_reg[entry] <= position_fused;
+      end
     end
   end
 
   // ------------------------------------------------------------ table readout
   // bit of the write segment at the chain output position
-  reg [LINE_BITS:0] entry_bits;
-
   always @* begin
-    entry_bits = {(LINE_BITS + 1) {1'b0}};
-    for (read_entry = 0; read_entry < SPARE_ROWS; read_entry = read_entry + 1) begin
-      entry_bits[ROW_BITS:0] = entry_bits[ROW_BITS:0]
-          | ({row_en_reg[read_entry], row_addr_reg[read_entry*ROW_BITS+:ROW_BITS]}
-             & {(ROW_BITS + 1) {!position_col && position_entry == read_entry[2:0]}});
+    table_bit = 1'b0;
+    for (entry = 0; entry < SPARE_ROWS; entry = entry + 1) begin
+      if (row_here[entry]) begin
+        table_bit = position_enable ? row_en_reg[entry] : row_addr_reg[entry*ROW_BITS+ROW_BITS-1];
+      end
     end
-    for (read_entry = 0; read_entry < SPARE_COLS; read_entry = read_entry + 1) begin
-      entry_bits[COL_BITS:0] = entry_bits[COL_BITS:0]
-          | ({col_en_reg[read_entry], col_addr_reg[read_entry*COL_BITS+:COL_BITS]}
-             & {(COL_BITS + 1) {position_col && position_entry == read_entry[2:0]}});
-    end
-    if (position_col) begin
-      table_bit = entry_bits[COL_BIT_CODE-position_bit];
-    end else begin
-      table_bit = entry_bits[ROW_BIT_CODE-position_bit];
+    for (entry = 0; entry < SPARE_COLS; entry = entry + 1) begin
+      if (col_here[entry]) begin
+        table_bit = position_enable ? col_en_reg[entry] : col_addr_reg[entry*COL_BITS+COL_BITS-1];
+      end
     end
   end
 
   // ------------------------------------------------------------ counts
+  // Recomputed every cycle from the table.
   reg [3:0] rows_used_reg;
   reg [3:0] cols_used_reg;
   reg [3:0] unfused_reg;
-  reg [SLOTS-1:0] enabled;
-  reg [SLOTS-1:0] fused_of_memory;
-
-  always @* begin
-    enabled = {col_en_reg, row_en_reg};
-    fused_of_memory = fused[memory_reg*SLOTS+:SLOTS];
-  end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rows_used_reg <= 4'd0;
-      cols_used_reg <= 4'd0;
-      unfused_reg   <= 4'd0;
-    end else begin
-      rows_used_reg <= count_ones({{SPARE_COLS{1'b0}}, row_en_reg});
-      cols_used_reg <= count_ones({{SPARE_ROWS{1'b0}}, col_en_reg});
-      unfused_reg   <= count_ones(enabled & ~fused_of_memory);
-    end
+    rows_used_reg <= count_ones({{SPARE_COLS{1'b0}}, row_en_reg});
+    cols_used_reg <= count_ones({{SPARE_ROWS{1'b0}}, col_en_reg});
+    unfused_reg   <= count_ones({col_en_reg & ~col_fused_reg, row_en_reg & ~row_fused_reg});
   end
 
   // ------------------------------------------------------------ outputs
@@ -372,5 +343,6 @@ module hb_rep #(
   assign s_ring_entry     = position_entry;
   assign s_ring_enable    = position_enable;
   assign s_ring_last      = position_last;
+  assign s_ring_fused     = position_fused;
 
 endmodule

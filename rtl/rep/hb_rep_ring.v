@@ -3,8 +3,6 @@
 // =============================================================================
 
 module hb_rep_ring #(
-    parameter integer                  SPARE_ROWS     = 5,
-    parameter integer                  SPARE_COLS     = 5,
     parameter integer                  MEMORIES       = 16,
     parameter integer                  ROW_BITS       = 10,
     parameter integer                  COL_BITS       = 10,
@@ -29,23 +27,19 @@ module hb_rep_ring #(
     input wire                                               write_bit,
 
     // position of the bit at the chain output
-    output wire                                                                 position_shift,
-    output wire [                  ((MEMORIES > 1) ? $clog2(MEMORIES) : 1)-1:0] position_memory,
-    output wire                                                                 position_col,
-    output wire [                                                          2:0] position_entry,
-    output wire [$clog2(((ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS) + 1)-1:0] position_bit,
-    output wire                                                                 position_enable,
-    output wire                                                                 position_last,
-    output wire                                                                 chain_bit,
+    output wire                                               position_shift,
+    output wire [((MEMORIES > 1) ? $clog2(MEMORIES) : 1)-1:0] position_memory,
+    output wire                                               position_col,
+    output wire [                                        2:0] position_entry,
+    output wire                                               position_enable,
+    output wire                                               position_last,
+    output wire                                               chain_bit,
 
-    // completion
+    // completion; ring_fused is the fused bit of the entry at the position
     output wire ring_valid,
     output wire ring_fused,
     output wire ring_done,
     output wire command_done,
-
-    // fused bits, memory m at [m*(SPARE_ROWS+SPARE_COLS) +: SPARE_ROWS+SPARE_COLS]
-    output wire [MEMORIES*(SPARE_ROWS+SPARE_COLS)-1:0] fused,
 
     // chain port
     output wire m_chain_shift,
@@ -59,7 +53,6 @@ module hb_rep_ring #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer MEM_BITS = (MEMORIES > 1) ? $clog2(MEMORIES) : 1;
-  localparam integer SLOTS = SPARE_ROWS + SPARE_COLS;
   localparam integer LINE_BITS = (ROW_BITS > COL_BITS) ? ROW_BITS : COL_BITS;
   localparam integer BIT_INDEX_BITS = $clog2(LINE_BITS + 1);
 
@@ -103,21 +96,14 @@ module hb_rep_ring #(
     end
   endfunction
 
-  // entries that exist, rows then columns of each memory
-  function [MEMORIES*SLOTS-1:0] present_table;
+  // entries of the whole chain
+  function integer entry_total;
     input integer unused;
     integer memory;
-    integer slot;
     begin
-      present_table = {(MEMORIES * SLOTS) {1'b0}};
+      entry_total = 0;
       for (memory = 0; memory < MEMORIES; memory = memory + 1) begin
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          if (slot < SPARE_ROWS) begin
-            present_table[memory*SLOTS+slot] = (slot < rows_of(memory));
-          end else begin
-            present_table[memory*SLOTS+slot] = (slot - SPARE_ROWS < cols_of(memory));
-          end
-        end
+        entry_total = entry_total + rows_of(memory) + cols_of(memory);
       end
     end
   endfunction
@@ -149,7 +135,7 @@ module hb_rep_ring #(
   endfunction
 
   localparam [MEMORIES*MEM_BITS-1:0] NEXT_TABLE = next_table(0);
-  localparam [MEMORIES*SLOTS-1:0] PRESENT_TABLE = present_table(0);
+  localparam integer ENTRIES = entry_total(0);
   localparam integer FIRST_MEMORY = first_memory(0);
   localparam integer LAST_MEMORY = last_memory(0);
   localparam FIRST_COL = (rows_of(FIRST_MEMORY) == 0);
@@ -167,38 +153,39 @@ module hb_rep_ring #(
   localparam [BIT_INDEX_BITS-1:0] COL_BIT_CODE = COL_BITS[BIT_INDEX_BITS-1:0];
 
   // ------------------------------------------------------------ rotation state
-  reg                      busy_reg;
-  reg                      fuse_reg;
-  reg [               1:0] mode_reg;
-  reg                      set_fused_reg;
-  reg                      update_reg;
-  reg                      requested_reg;
-  reg                      shift_reg;
-  reg                      realign_reg;
-  reg                      strobe_reg;
-  reg                      ring_done_reg;
-  reg                      command_done_reg;
-  reg                      chain_shift_reg;
-  reg                      chain_si_reg;
-  reg                      ring_valid_reg;
+  reg                       busy_reg;
+  reg                       fuse_reg;
+  reg  [               1:0] mode_reg;
+  reg                       set_fused_reg;
+  reg                       update_reg;
+  reg                       requested_reg;
+  reg                       shift_reg;
+  reg                       realign_reg;
+  reg                       strobe_reg;
+  reg                       ring_done_reg;
+  reg                       command_done_reg;
+  reg                       chain_shift_reg;
+  reg                       chain_si_reg;
+  reg                       ring_valid_reg;
 
-  reg [      MEM_BITS-1:0] memory_reg;
-  reg                      col_reg;
-  reg [               2:0] entry_reg;
-  reg [BIT_INDEX_BITS-1:0] bit_reg;
-  reg                      enable_reg;
-  reg                      last_reg;
-  reg                      shown_fused_reg;
+  reg  [      MEM_BITS-1:0] memory_reg;
+  reg                       col_reg;
+  reg  [               2:0] entry_reg;
+  reg  [BIT_INDEX_BITS-1:0] bit_reg;
+  reg                       enable_reg;
+  reg                       last_reg;
 
   // ------------------------------------------------------------ next position
-  reg [      MEM_BITS-1:0] memory_next;
-  reg                      col_next;
-  reg [               2:0] entry_next;
-  reg [BIT_INDEX_BITS-1:0] bit_next;
-  reg                      last_next;
-  reg [               3:0] entry_count;
-  reg [               3:0] col_count;
-  reg [               3:0] next_rows;
+  reg  [      MEM_BITS-1:0] memory_next;
+  reg                       col_next;
+  reg  [               2:0] entry_next;
+  reg  [BIT_INDEX_BITS-1:0] bit_next;
+  reg                       last_next;
+  reg  [               3:0] entry_count;
+  reg  [               3:0] col_count;
+  reg  [               3:0] next_rows;
+
+  wire                      entry_end = (bit_reg == (col_reg ? COL_BIT_CODE : ROW_BIT_CODE));
 
   always @* begin
     memory_next = memory_reg;
@@ -209,7 +196,7 @@ module hb_rep_ring #(
     col_count   = MEM_SPARE_COLS[memory_reg*4+:4];
     next_rows   = MEM_SPARE_ROWS[NEXT_TABLE[memory_reg*MEM_BITS+:MEM_BITS]*4+:4];
 
-    if (bit_reg == (col_reg ? COL_BIT_CODE : ROW_BIT_CODE)) begin
+    if (entry_end) begin
       bit_next = {BIT_INDEX_BITS{1'b0}};
       if ({1'b0, entry_reg} + 4'd1 < entry_count) begin
         entry_next = entry_reg + 3'd1;
@@ -255,83 +242,39 @@ module hb_rep_ring #(
   end
 
   // ------------------------------------------------------------ fused bits
-  wire [MEMORIES*SLOTS-1:0] fused_bits;
-  wire fused_write = shift_reg && fuse_reg && set_fused_reg && enable_reg;
+  // One fused bit per entry, held in chain order and turned by one entry at
+  // the end of every entry that is shifted. Every rotation shifts the whole
+  // chain, so the first entry is back at bit 0 when the next one starts and
+  // bit 0 always belongs to the entry at the position.
+  reg  [ENTRIES-1:0] fused_reg;
+  wire               fused_write = shift_reg && fuse_reg && set_fused_reg && enable_reg;
 
-  genvar memory_index;
-  genvar slot_index;
-  generate
-    for (
-        memory_index = 0; memory_index < MEMORIES; memory_index = memory_index + 1
-    ) begin : g_memory
-      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_entry
-        if (PRESENT_TABLE[memory_index*SLOTS+slot_index]) begin : g_present
-          localparam [MEM_BITS-1:0] MEMORY_CODE = memory_index;
-          localparam COL_ENTRY = (slot_index >= SPARE_ROWS);
-          localparam integer ENTRY_INDEX = COL_ENTRY ? slot_index - SPARE_ROWS : slot_index;
-          localparam [2:0] ENTRY_CODE = ENTRY_INDEX[2:0];
-          reg fused_reg;
-          always @(posedge clk) begin
-            if (!rst_n) begin
-              fused_reg <= 1'b0;
-            end else if (fused_write && memory_reg == MEMORY_CODE && col_reg == COL_ENTRY
-                         && entry_reg == ENTRY_CODE) begin
-              fused_reg <= in_bit;
-            end
-          end
-          assign fused_bits[memory_index*SLOTS+slot_index] = fused_reg;
-        end else begin : g_absent
-          assign fused_bits[memory_index*SLOTS+slot_index] = 1'b0;
-        end
-      end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fused_reg <= {ENTRIES{1'b0}};
+    end else if (shift_reg && entry_end) begin
+      fused_reg <= {fused_reg[0], fused_reg[ENTRIES-1:1]};
+    end else if (fused_write) begin
+      fused_reg[0] <= in_bit;
     end
-  endgenerate
-
-  // fused bit of a position, shown with the position
-  function automatic fused_at;
-    input [MEMORIES*SLOTS-1:0] bits;
-    input [MEM_BITS-1:0] memory;
-    input column;
-    input [2:0] entry;
-    reg [SLOTS-1:0] memory_entries;
-    begin
-      memory_entries = bits[memory*SLOTS+:SLOTS];
-      fused_at = memory_entries[(column?SPARE_ROWS : 0)+{29'd0, entry}];
-    end
-  endfunction
+  end
 
   // ------------------------------------------------------------ registers
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg         <= 1'b0;
-      fuse_reg         <= 1'b0;
-      mode_reg         <= RING_READ;
-      set_fused_reg    <= 1'b0;
-      update_reg       <= 1'b0;
-      requested_reg    <= 1'b0;
       shift_reg        <= 1'b0;
       realign_reg      <= 1'b0;
       strobe_reg       <= 1'b0;
       ring_done_reg    <= 1'b0;
       command_done_reg <= 1'b0;
       chain_shift_reg  <= 1'b0;
-      chain_si_reg     <= 1'b0;
       ring_valid_reg   <= 1'b0;
     end else begin
       if (rotate_start) begin
-        busy_reg      <= 1'b1;
-        fuse_reg      <= rotate_fuse;
-        mode_reg      <= rotate_mode;
-        set_fused_reg <= rotate_set_fused;
-        update_reg    <= rotate_update;
-        requested_reg <= accept && target_last;
-      end else begin
-        if (finish_next) begin
-          busy_reg <= 1'b0;
-        end
-        if (accept && target_last) begin
-          requested_reg <= 1'b1;
-        end
+        busy_reg <= 1'b1;
+      end else if (finish_next) begin
+        busy_reg <= 1'b0;
       end
       shift_reg        <= accept;
       realign_reg      <= realign_next;
@@ -340,31 +283,35 @@ module hb_rep_ring #(
       command_done_reg <= finish_next && !fuse_reg;
       chain_shift_reg  <= accept || realign_next;
       ring_valid_reg   <= accept && (rotate_start ? rotate_fuse : fuse_reg);
-      if (shift_reg) begin
-        chain_si_reg <= in_bit;
-      end else if (realign_reg) begin
-        chain_si_reg <= s_chain_so;
-      end
     end
   end
 
+  // rotation settings, the serial input and the position, set by every
+  // start and used only while busy
   always @(posedge clk) begin
-    if (!rst_n) begin
-      memory_reg      <= FIRST_MEMORY_CODE;
-      col_reg         <= FIRST_COL;
-      entry_reg       <= 3'd0;
-      bit_reg         <= {BIT_INDEX_BITS{1'b0}};
-      enable_reg      <= 1'b1;
-      last_reg        <= FIRST_IS_LAST;
-      shown_fused_reg <= 1'b0;
-    end else if (rotate_start) begin
-      memory_reg      <= FIRST_MEMORY_CODE;
-      col_reg         <= FIRST_COL;
-      entry_reg       <= 3'd0;
-      bit_reg         <= {BIT_INDEX_BITS{1'b0}};
-      enable_reg      <= 1'b1;
-      last_reg        <= FIRST_IS_LAST;
-      shown_fused_reg <= fused_at(fused_bits, FIRST_MEMORY_CODE, FIRST_COL, 3'd0);
+    if (rotate_start) begin
+      fuse_reg      <= rotate_fuse;
+      mode_reg      <= rotate_mode;
+      set_fused_reg <= rotate_set_fused;
+      update_reg    <= rotate_update;
+      requested_reg <= accept && target_last;
+    end else if (accept && target_last) begin
+      requested_reg <= 1'b1;
+    end
+
+    if (shift_reg) begin
+      chain_si_reg <= in_bit;
+    end else if (realign_reg) begin
+      chain_si_reg <= s_chain_so;
+    end
+
+    if (rotate_start) begin
+      memory_reg <= FIRST_MEMORY_CODE;
+      col_reg    <= FIRST_COL;
+      entry_reg  <= 3'd0;
+      bit_reg    <= {BIT_INDEX_BITS{1'b0}};
+      enable_reg <= 1'b1;
+      last_reg   <= FIRST_IS_LAST;
     end else if (shift_reg) begin
       memory_reg <= memory_next;
       col_reg    <= col_next;
@@ -372,13 +319,6 @@ module hb_rep_ring #(
       bit_reg    <= bit_next;
       enable_reg <= (bit_next == {BIT_INDEX_BITS{1'b0}});
       last_reg   <= last_next;
-      // The enable bit just written is the fused bit of the address bits
-      // that follow it in the same entry.
-      if (fused_write) begin
-        shown_fused_reg <= in_bit;
-      end else begin
-        shown_fused_reg <= fused_at(fused_bits, memory_next, col_next, entry_next);
-      end
     end
   end
 
@@ -387,16 +327,14 @@ module hb_rep_ring #(
   assign position_memory = memory_reg;
   assign position_col    = col_reg;
   assign position_entry  = entry_reg;
-  assign position_bit    = bit_reg;
   assign position_enable = enable_reg;
   assign position_last   = last_reg;
   assign chain_bit       = s_chain_so;
 
   assign ring_valid      = ring_valid_reg;
-  assign ring_fused      = shown_fused_reg;
+  assign ring_fused      = fused_reg[0];
   assign ring_done       = ring_done_reg;
   assign command_done    = command_done_reg;
-  assign fused           = fused_bits;
 
   // The reset is synchronous, so a strobe register still holds its value in
   // the first cycle of reset. Gating with rst_n keeps the macros still for
