@@ -49,9 +49,12 @@ module hb_fuse_encoder #(
   localparam [TOKEN_COUNT_BITS-1:0] TOKEN_ONE = 1;
   localparam [TOKEN_COUNT_BITS-1:0] TOKEN_TWO = 2;
   localparam [TOKEN_COUNT_BITS-1:0] TOKEN_RUN = RUN_BITS[TOKEN_COUNT_BITS-1:0];
-  localparam [POS_BITS-1:0] ROW_COST = ROW_BITS[POS_BITS-1:0];
-  localparam [POS_BITS-1:0] COL_COST = COL_BITS[POS_BITS-1:0];
-  localparam [POS_BITS-1:0] RUN_COST = RUN_BITS[POS_BITS-1:0];
+  // Bits added by one chain bit fit in PART_BITS, so the length takes one
+  // narrow addend per cycle.
+  localparam integer PART_BITS = 8;
+  localparam [PART_BITS-1:0] ROW_COST = ROW_BITS[PART_BITS-1:0];
+  localparam [PART_BITS-1:0] COL_COST = COL_BITS[PART_BITS-1:0];
+  localparam [PART_BITS-1:0] RUN_COST = RUN_BITS[PART_BITS-1:0];
 
   // ------------------------------------------------------------ chain layout
   function integer rows_of(input integer memory);
@@ -90,6 +93,20 @@ module hb_fuse_encoder #(
     end
   endfunction
 
+  // record code bit and one enable bit per entry, item m at [m*PART_BITS]
+  function [MEMORIES*PART_BITS-1:0] record_table(input integer memories);
+    integer m;
+    begin
+      record_table = {MEMORIES * PART_BITS{1'b0}};
+      for (m = 0; m < memories; m = m + 1) begin
+        record_table[m*PART_BITS+:PART_BITS] = {{(PART_BITS - 1) {1'b0}}, 1'b1} +
+            {{(PART_BITS - SPARE_FIELD) {1'b0}}, MEM_SPARE_ROWS[m*SPARE_FIELD+:SPARE_FIELD]} +
+            {{(PART_BITS - SPARE_FIELD) {1'b0}}, MEM_SPARE_COLS[m*SPARE_FIELD+:SPARE_FIELD]};
+      end
+    end
+  endfunction
+
+  localparam [MEMORIES*PART_BITS-1:0] RECORD_COST = record_table(MEMORIES);
   localparam [MEMORIES*MEM_BITS-1:0] NEXT_MEMORY = next_table(MEMORIES);
   localparam integer LAST_MEMORY = last_memory(MEMORIES);
 
@@ -118,15 +135,12 @@ module hb_fuse_encoder #(
 
   // ------------------------------------------------------- chain position
   wire [SPARE_FIELD-1:0] rows_here = MEM_SPARE_ROWS[ring_memory*SPARE_FIELD+:SPARE_FIELD];
-  wire [SPARE_FIELD-1:0] cols_here = MEM_SPARE_COLS[ring_memory*SPARE_FIELD+:SPARE_FIELD];
   wire                        segment_first = ring_enable && (ring_entry == 3'd0) &&
                                               (ring_entry_row == (rows_here != {SPARE_FIELD{1'b0}}));
   wire entry_new = ring_enable && ring_bit && !ring_fused;
   wire memory_adds = add_reg[ring_memory];
-  wire [        POS_BITS-1:0] record_cost = {{(POS_BITS - SPARE_FIELD - 1) {1'b0}},
-                                             {1'b0, rows_here} + {1'b0, cols_here}} +
-                                            {{(POS_BITS - 1) {1'b0}}, 1'b1};
-  wire [POS_BITS-1:0] entry_cost = ring_entry_row ? ROW_COST : COL_COST;
+  wire [PART_BITS-1:0] record_cost = RECORD_COST[ring_memory*PART_BITS+:PART_BITS];
+  wire [PART_BITS-1:0] entry_cost = ring_entry_row ? ROW_COST : COL_COST;
 
   // ------------------------------------------------------------- run scan
   wire scan_adds = add_reg[scan_memory_reg];
@@ -155,9 +169,10 @@ module hb_fuse_encoder #(
   reg seen_next;
   wire                run_closes = seen_reg && !segment_adds_reg && before_adds_reg &&
                                    ((measure && ring_valid && segment_first) || summarize);
-  wire [POS_BITS-1:0] record_part = !entry_new ? {POS_BITS{1'b0}} :
-                                    memory_adds ? entry_cost : entry_cost + record_cost;
-  wire [POS_BITS-1:0] run_part = run_closes ? RUN_COST : {POS_BITS{1'b0}};
+  wire [PART_BITS-1:0] record_part = !entry_new ? {PART_BITS{1'b0}} :
+                                     entry_cost + (memory_adds ? {PART_BITS{1'b0}} : record_cost);
+  wire [PART_BITS-1:0] run_part = run_closes ? RUN_COST : {PART_BITS{1'b0}};
+  wire [PART_BITS-1:0] length_part = record_part + run_part;
 
   // ----------------------------------------------------------- next state
   always @* begin
@@ -196,7 +211,7 @@ module hb_fuse_encoder #(
       token_count_next = {TOKEN_COUNT_BITS{1'b0}};
     end else if (measure && ring_valid) begin
       // record code and enable bits once per memory, address bits per entry
-      length_next = length_reg + record_part + run_part;
+      length_next = length_reg + {{(POS_BITS - PART_BITS) {1'b0}}, length_part};
       if (segment_first) begin
         seen_next         = 1'b1;
         before_adds_next  = segment_adds_reg || !seen_reg;
@@ -208,7 +223,7 @@ module hb_fuse_encoder #(
         add_next[ring_memory] = 1'b1;
       end
     end else if (summarize) begin
-      length_next = length_reg + run_part;
+      length_next = length_reg + {{(POS_BITS - PART_BITS) {1'b0}}, run_part};
     end else if (scan_reg) begin
       scan_count_next  = scan_count_after;
       scan_memory_next = NEXT_MEMORY[scan_memory_reg*MEM_BITS+:MEM_BITS];
