@@ -76,7 +76,7 @@ A proof passes only when the engine reports PASS. A failed, undecided or
 erroring proof, a proof that runs past its limit of 300 seconds
 (``PROOF_SECONDS``) and a missing tool are failures, and ``make formal`` then
 exits non-zero. Two proofs run at a time (``FORMAL_JOBS``). The logs and the
-counterexample traces are written to ``build/formal``. The whole run took 95
+counterexample traces are written to ``build/formal``. The whole run took 97
 seconds on the shared machine (``make formal``), most of it in fc_unique.
 
 1.1 Collector
