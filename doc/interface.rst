@@ -92,8 +92,9 @@ A write takes effect at the clock edge that ends its setup phase, and a read
 returns the register values of its setup phase, so the response of the access
 phase leaves registers. A write whose access phase is cut by a reset has
 already taken effect and is then cleared by the reset. A write with PSTRB
-other than 4'b1111 is refused with PSLVERR and has no effect. PPROT is ignored. An access to an address not listed in section 3 is
-refused with PSLVERR, and a refused read returns zero.
+other than 4'b1111 is refused with PSLVERR and has no effect. PPROT is
+ignored. An access to an address not listed in section 3 is refused with
+PSLVERR, and a refused read returns zero.
 
 1.3 Memory port
 ---------------
@@ -353,11 +354,12 @@ The register map is listed below. Offsets are byte offsets. The C header
      - RW
      - march element e, e = 0 to 15
 
-RESULT exists for m below MEMORIES. START returns every RESULT to NOT_RUN, including those of memories that are not enabled. HEADERS and
-BITS_USED of FUSE_STATUS come from the last directory read: the one at the
-start of fuse programming, or the reload's, which takes BITS_USED from the
-ends of the valid headers. The fields of each register
-follow. Bits not listed read zero and ignore writes.
+RESULT exists for m below MEMORIES. START returns every RESULT to NOT_RUN,
+including those of memories that are not enabled. HEADERS and BITS_USED of
+FUSE_STATUS come from the last directory read: the one at the start of fuse
+programming, or the reload's, which takes BITS_USED from the ends of the valid
+headers. The fields of each register follow. Bits not listed read zero and
+ignore writes.
 
 .. list-table:: CTRL (0x000)
    :header-rows: 1
