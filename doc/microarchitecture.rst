@@ -733,3 +733,45 @@ hb_csr drives every ``*_start``, ``*_abort``, ``bist_*`` option,
 ``cmp_test_only``, ``cmp_log_clear``, ``cmp_flush``, ``fuse_read_cycles`` and
 ``fuse_pulse_cycles`` and reads every ``*_done`` and status output listed
 above. Its sequencer is described in the specification, section 4.
+
+``fuse_read_cycles`` and ``fuse_pulse_cycles`` are the FUSE_TIMING fields as
+written, and hb_fuse maps zero and out-of-range values itself. The sequencer
+keeps one result entry per memory, laid out as in the following table. STATE
+and REASON share one code, which the register file decodes when RESULT is
+read.
+
+.. list-table:: Result entry of memory m
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - CODE
+     - STATE (0, 1, 2, 4 or 5) with REASON 0, or 8 + REASON for UNREPAIRABLE
+   * - 6:4
+     - ROWS
+     - enabled row entries
+   * - 9:7
+     - COLS
+     - enabled column entries
+   * - 13:10
+     - UNFUSED
+     - enabled entries not yet fused
+
+Only CODE is reset and cleared by START. RESULT reads ROWS, COLS and UNFUSED
+as zero while CODE is NOT_RUN, so these bits are written only when the memory
+finishes and carry no reset. The test-only verdict of a memory comes from a
+flag that is cleared when the memory starts, because the FAILS count of the
+session may already have saturated.
+
+The FAILS count and the analysis latency count share one 24-bit counter,
+because a test-only session runs no analysis. START clears it and records
+TEST_ONLY, and FAILS reads the counter only when that session was test-only.
+In other sessions ``bist_last_issue`` loads it with two and it counts to
+``ra_done``, saturating at 16 bits, and LATENCY takes its value at
+``ra_done``.
+
+Registers whose value is always written before it is read carry no reset.
+These are PRDATA, which every setup phase loads, the result line counts, and
+the sequencer's flags that are set when a memory or phase begins.

@@ -1,5 +1,5 @@
 // =============================================================================
-// hb_csr_checker.sv : APB and unit handshake assertions for hb_csr
+// hb_csr_checker.sv : APB, handshake and result storage assertions
 // =============================================================================
 
 module hb_csr_checker #(
@@ -33,8 +33,22 @@ module hb_csr_checker #(
     input logic fuse_prog_start,
     input logic fuse_abort,
     input logic fuse_prog_done,
-    input logic fuse_ready
+    input logic fuse_ready,
+
+    // result storage and session counters inside hb_csr
+    input logic                   cmp_fail_word,
+    input logic [            3:0] rep_rows_used,
+    input logic [            3:0] rep_cols_used,
+    input logic                   busy,
+    input logic                   test_only,
+    input logic                   session_start,
+    input logic [           23:0] fails,
+    input logic [MEMORIES*14-1:0] results
 );
+
+  localparam int CODE_BITS = 4;
+  localparam int ENTRY_BITS = 14;
+  localparam logic [23:0] FAILS_FULL = 24'hFF_FFFF;
 
   // ------------------------------------------------------------ unit activity
   logic bist_busy;
@@ -69,9 +83,12 @@ module hb_csr_checker #(
   wire access = s_apb_psel & s_apb_penable & s_apb_pready;
   wire [5:0] block = s_apb_paddr[11:6];
   wire [4:0] index = {1'b0, s_apb_paddr[5:2]};
-  wire unmapped = ((block == 6'h00) && (s_apb_paddr[5:2] > 4'h9)) ||
-      (((block == 6'h01) || (block == 6'h02)) && (index >= MEMORIES)) ||
-      (block == 6'h03) || (block > 6'h04);
+  wire unmapped = ((block == 6'h00) && (s_apb_paddr[5:2] > 4'hA)) ||
+      ((block == 6'h01) && (index >= MEMORIES)) || (block == 6'h02) || (block == 6'h03) ||
+      (block > 6'h04);
+  wire read_ok = access && !s_apb_pwrite && !s_apb_pslverr;
+  wire [2:0] state_field = s_apb_prdata[2:0];
+  wire [2:0] reason_field = s_apb_prdata[6:4];
 
   // ------------------------------------------------------------ APB
   // Ready is low in every reset cycle and in the first cycle after reset,
@@ -110,6 +127,66 @@ module hb_csr_checker #(
 
   a_unmapped_error :
   assert property (@(posedge clk) disable iff (!rst_n) access && unmapped |-> s_apb_pslverr);
+
+  // ------------------------------------------------------------ register view
+  // RESULT is decoded from a packed code, so every read must look like a
+  // documented combination.
+  a_result_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_ok && (block == 6'h01) |-> (s_apb_prdata & ~32'h000F_7777) == 32'd0);
+
+  a_result_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_ok && (block == 6'h01) |-> state_field <= 3'd5);
+
+  a_result_reason_unrepairable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_ok && (block == 6'h01) && (state_field == 3'd3) |->
+      (reason_field >= 3'd1) && (reason_field <= 3'd5));
+
+  a_result_reason_only_unrepairable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_ok && (block == 6'h01) && (state_field != 3'd3) |-> reason_field == 3'd0);
+
+  a_result_not_run_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_ok && (block == 6'h01) && (state_field == 3'd0) |-> s_apb_prdata == 32'd0);
+
+  a_fails_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_ok && (block == 6'h00) && (s_apb_paddr[5:2] == 4'hA) |->
+      s_apb_prdata[31:24] == 8'd0);
+
+  // ------------------------------------------------------------ result storage
+  // Counts are stored in three bits, which holds up to five entries a kind.
+  a_rows_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_done |-> !rep_rows_used[3]);
+
+  a_cols_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_done |-> !rep_cols_used[3]);
+
+  for (genvar m = 0; m < MEMORIES; m++) begin : g_code
+    wire [CODE_BITS-1:0] code = results[m*ENTRY_BITS+:CODE_BITS];
+
+    a_code_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        code inside {4'd0, 4'd1, 4'd2, 4'd4, 4'd5, [4'd9 : 4'd13]});
+
+    a_code_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) session_start |=> code == 4'd0);
+  end
+
+  // ------------------------------------------------------------ FAILS
+  a_fails_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) session_start |=> fails == 24'd0);
+
+  wire        fail_counted = busy && test_only && cmp_fail_word && (fails != FAILS_FULL);
+  wire [23:0] fails_next = fails + 24'(fail_counted);
+
+  a_fails_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !session_start |=> fails == $past(
+      fails_next
+  ));
 
   // ------------------------------------------------------------ unit handshakes
   a_start_pulse :
@@ -191,5 +268,13 @@ bind hb_csr hb_csr_checker #(
     .fuse_prog_start(fuse_prog_start),
     .fuse_abort     (fuse_abort),
     .fuse_prog_done (fuse_prog_done),
-    .fuse_ready     (fuse_ready)
+    .fuse_ready     (fuse_ready),
+    .cmp_fail_word  (cmp_fail_word),
+    .rep_rows_used  (rep_rows_used),
+    .rep_cols_used  (rep_cols_used),
+    .busy           (busy),
+    .test_only      (test_only),
+    .session_start  (session_start),
+    .fails          (fails),
+    .results        (results)
 );

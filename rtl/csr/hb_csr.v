@@ -92,8 +92,8 @@ module hb_csr #(
   wire                   error_event;
   wire [           15:0] latency;
   wire [           31:0] stalls;
-  wire [MEMORIES*20-1:0] results;
-  wire [MEMORIES*24-1:0] fails;
+  wire [MEMORIES*14-1:0] results;
+  wire [           23:0] fails;
 
   assign cmp_test_only = test_only;
 

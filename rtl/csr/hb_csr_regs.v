@@ -46,8 +46,8 @@ module hb_csr_regs #(
     input wire                                               error_event,
     input wire [                                       15:0] latency,
     input wire [                                       31:0] stalls,
-    input wire [                            MEMORIES*20-1:0] results,
-    input wire [                            MEMORIES*24-1:0] fails,
+    input wire [                            MEMORIES*14-1:0] results,
+    input wire [                                       23:0] fails,
 
     // hb_fuse status
     input wire        fuse_ready,
@@ -62,29 +62,32 @@ module hb_csr_regs #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer MEM_BITS = (MEMORIES > 1) ? $clog2(MEMORIES) : 1;
-  localparam integer WORD_ADDR_BITS = 10;
   localparam integer INDEX_BITS = 4;
-  localparam integer RESULT_BITS = 20;
+  localparam integer CODE_BITS = 4;
+  localparam integer LINES_BITS = 3;
+  localparam integer UNFUSED_BITS = 4;
+  localparam integer ENTRY_BITS = CODE_BITS + 2 * LINES_BITS + UNFUSED_BITS;
   localparam integer FAILS_BITS = 24;
   localparam integer IRQ_BITS = 4;
   localparam [INDEX_BITS:0] MEMORY_COUNT = MEMORIES[INDEX_BITS:0];
 
   // ------------------------------------------------------------ word offsets
-  localparam [WORD_ADDR_BITS-1:0] A_CTRL = 10'h000;
-  localparam [WORD_ADDR_BITS-1:0] A_MEM_MASK = 10'h001;
-  localparam [WORD_ADDR_BITS-1:0] A_OPTIONS = 10'h002;
-  localparam [WORD_ADDR_BITS-1:0] A_STATUS = 10'h003;
-  localparam [WORD_ADDR_BITS-1:0] A_IRQ_STATUS = 10'h004;
-  localparam [WORD_ADDR_BITS-1:0] A_IRQ_ENABLE = 10'h005;
-  localparam [WORD_ADDR_BITS-1:0] A_FUSE_TIMING = 10'h006;
-  localparam [WORD_ADDR_BITS-1:0] A_FUSE_STATUS = 10'h007;
-  localparam [WORD_ADDR_BITS-1:0] A_LATENCY = 10'h008;
-  localparam [WORD_ADDR_BITS-1:0] A_STALLS = 10'h009;
-
-  // arrays of 16 words, by paddr[11:6]
+  // paddr[11:6] selects a block of 16 words, paddr[5:2] the word in it.
+  localparam [5:0] BLOCK_CONTROL = 6'h00;
   localparam [5:0] BLOCK_RESULT = 6'h01;
-  localparam [5:0] BLOCK_FAILS = 6'h02;
   localparam [5:0] BLOCK_MCODE = 6'h04;
+
+  localparam [INDEX_BITS-1:0] A_CTRL = 4'h0;
+  localparam [INDEX_BITS-1:0] A_MEM_MASK = 4'h1;
+  localparam [INDEX_BITS-1:0] A_OPTIONS = 4'h2;
+  localparam [INDEX_BITS-1:0] A_STATUS = 4'h3;
+  localparam [INDEX_BITS-1:0] A_IRQ_STATUS = 4'h4;
+  localparam [INDEX_BITS-1:0] A_IRQ_ENABLE = 4'h5;
+  localparam [INDEX_BITS-1:0] A_FUSE_TIMING = 4'h6;
+  localparam [INDEX_BITS-1:0] A_FUSE_STATUS = 4'h7;
+  localparam [INDEX_BITS-1:0] A_LATENCY = 4'h8;
+  localparam [INDEX_BITS-1:0] A_STALLS = 4'h9;
+  localparam [INDEX_BITS-1:0] A_FAILS = 4'hA;
 
   // ------------------------------------------------------------ fields
   localparam integer CTRL_START = 0;
@@ -99,6 +102,11 @@ module hb_csr_regs #(
   localparam integer IRQ_READY = 3;
   localparam integer TIMING_READ_LSB = 0;
   localparam integer TIMING_PULSE_LSB = 16;
+  localparam integer RESULT_STATE_LSB = 0;
+  localparam integer RESULT_REASON_LSB = 4;
+  localparam integer RESULT_ROWS_LSB = 8;
+  localparam integer RESULT_COLS_LSB = 12;
+  localparam integer RESULT_UNFUSED_LSB = 16;
 
   localparam [4:0] READ_CYCLES_RESET = 5'd16;
   localparam [15:0] PULSE_CYCLES_RESET = 16'd64;
@@ -133,8 +141,6 @@ module hb_csr_regs #(
   reg [HB_MCODE_WORDS*HB_MCODE_BITS-1:0] mcode_reg;
   reg [4:0] read_cycles_reg;
   reg [15:0] pulse_cycles_reg;
-  reg [4:0] fuse_read_reg;
-  reg [15:0] fuse_pulse_reg;
   reg [IRQ_BITS-1:0] irq_status_reg;
   reg [IRQ_BITS-1:0] irq_enable_reg;
   reg irq_reg;
@@ -147,31 +153,25 @@ module hb_csr_regs #(
   wire setup = s_apb_psel & (~s_apb_penable | ~pready_reg);
   wire access_end = s_apb_psel & s_apb_penable & pready_reg;
 
-  wire [WORD_ADDR_BITS-1:0] word = s_apb_paddr[11:2];
   wire [5:0] block = s_apb_paddr[11:6];
   wire [INDEX_BITS-1:0] index = s_apb_paddr[5:2];
-  wire index_exists = ({1'b0, index} < MEMORY_COUNT);
   wire busy_any = busy | start_reg;
+  wire [HB_MCODE_WORDS-1:0] word_select = {{(HB_MCODE_WORDS - 1) {1'b0}}, 1'b1} << index;
 
-  wire hit_ctrl = (word == A_CTRL);
-  wire hit_mem_mask = (word == A_MEM_MASK);
-  wire hit_options = (word == A_OPTIONS);
-  wire hit_status = (word == A_STATUS);
-  wire hit_irq_status = (word == A_IRQ_STATUS);
-  wire hit_irq_enable = (word == A_IRQ_ENABLE);
-  wire hit_fuse_timing = (word == A_FUSE_TIMING);
-  wire hit_fuse_status = (word == A_FUSE_STATUS);
-  wire hit_latency = (word == A_LATENCY);
-  wire hit_stalls = (word == A_STALLS);
-  wire hit_result = (block == BLOCK_RESULT) & index_exists;
-  wire hit_fails = (block == BLOCK_FAILS) & index_exists;
+  wire in_control = (block == BLOCK_CONTROL);
+  wire hit_ctrl = in_control & (index == A_CTRL);
+  wire hit_mem_mask = in_control & (index == A_MEM_MASK);
+  wire hit_options = in_control & (index == A_OPTIONS);
+  wire hit_irq_status = in_control & (index == A_IRQ_STATUS);
+  wire hit_irq_enable = in_control & (index == A_IRQ_ENABLE);
+  wire hit_fuse_timing = in_control & (index == A_FUSE_TIMING);
+  wire hit_control = in_control & (index <= A_FAILS);
+  wire hit_result = (block == BLOCK_RESULT) & ({1'b0, index} < MEMORY_COUNT);
   wire hit_mcode = (block == BLOCK_MCODE);
 
   wire                                      hit_writable = hit_ctrl | hit_mem_mask | hit_options |
       hit_irq_status | hit_irq_enable | hit_fuse_timing | hit_mcode;
-  wire                                      hit_read_only = hit_status | hit_fuse_status |
-      hit_latency | hit_stalls | hit_result | hit_fails;
-  wire hit_any = hit_writable | hit_read_only;
+  wire hit_any = hit_control | hit_result | hit_mcode;
 
   // Setup fields are locked during a session; CTRL only when the write would
   // change TEST_ONLY or FUSE_PROG, so ABORT can still be written.
@@ -184,99 +184,109 @@ module hb_csr_regs #(
   wire write_error = ~hit_writable | locked | (s_apb_pstrb != 4'hF);
   wire error = s_apb_pwrite ? write_error : ~hit_any;
   wire write = setup & s_apb_pwrite & ~write_error;
-  wire read = setup & ~s_apb_pwrite & hit_any;
 
   // ------------------------------------------------------------ read mux
-  reg [31:0] read_data;
-  reg [RESULT_BITS-1:0] result_word;
-  reg [FAILS_BITS-1:0] fails_word;
+  reg [31:0] control_data;
+
+  always @* begin
+    control_data = 32'd0;
+    case (index)
+      A_CTRL: begin
+        control_data[CTRL_TEST_ONLY] = test_only_reg;
+        control_data[CTRL_FUSE_PROG] = fuse_prog_reg;
+      end
+      A_MEM_MASK: control_data[MEMORIES-1:0] = mem_mask_reg;
+      A_OPTIONS: begin
+        control_data[OPT_ORDER] = order_reg;
+        control_data[OPT_BACKGROUND_LSB+:2] = background_reg;
+      end
+      A_STATUS: begin
+        control_data[0] = busy_any;
+        control_data[1] = status_done;
+        control_data[2] = status_error;
+        control_data[3] = fuse_ready;
+        control_data[6:4] = status_phase;
+        control_data[8+:MEM_BITS] = status_memory;
+      end
+      A_IRQ_STATUS: control_data[IRQ_BITS-1:0] = irq_status_reg;
+      A_IRQ_ENABLE: control_data[IRQ_BITS-1:0] = irq_enable_reg;
+      A_FUSE_TIMING: begin
+        control_data[TIMING_READ_LSB+:5]   = read_cycles_reg;
+        control_data[TIMING_PULSE_LSB+:16] = pulse_cycles_reg;
+      end
+      A_FUSE_STATUS: begin
+        control_data[2:0]  = fuse_status;
+        control_data[7:4]  = fuse_headers_used;
+        control_data[20:8] = fuse_bits_used;
+      end
+      A_LATENCY: control_data[15:0] = latency;
+      A_STALLS: control_data = stalls;
+      A_FAILS: control_data[FAILS_BITS-1:0] = fails;
+      default: control_data = 32'd0;
+    endcase
+  end
+
+  // The arrays are read through a one-hot select, which is smaller than a
+  // binary mux tree on this library.
+  reg [ENTRY_BITS-1:0] result_entry;
   reg [HB_MCODE_BITS-1:0] mcode_word;
-  integer m;
+  integer e;
 
   always @* begin
-    result_word = {RESULT_BITS{1'b0}};
-    fails_word  = {FAILS_BITS{1'b0}};
-    mcode_word  = {HB_MCODE_BITS{1'b0}};
-    for (m = 0; m < MEMORIES; m = m + 1) begin
-      if ({{(32 - INDEX_BITS) {1'b0}}, index} == $unsigned(m)) begin
-        result_word = results[m*RESULT_BITS+:RESULT_BITS];
-        fails_word  = fails[m*FAILS_BITS+:FAILS_BITS];
-      end
+    result_entry = {ENTRY_BITS{1'b0}};
+    mcode_word   = {HB_MCODE_BITS{1'b0}};
+    for (e = 0; e < MEMORIES; e = e + 1) begin
+      result_entry = result_entry | (results[e*ENTRY_BITS+:ENTRY_BITS] & {ENTRY_BITS{word_select[e]}});
     end
-    for (m = 0; m < HB_MCODE_WORDS; m = m + 1) begin
-      if ({{(32 - INDEX_BITS) {1'b0}}, index} == $unsigned(m)) begin
-        mcode_word = mcode_reg[m*HB_MCODE_BITS+:HB_MCODE_BITS];
-      end
+    for (e = 0; e < HB_MCODE_WORDS; e = e + 1) begin
+      mcode_word = mcode_word | (mcode_reg[e*HB_MCODE_BITS+:HB_MCODE_BITS] &
+          {HB_MCODE_BITS{word_select[e]}});
     end
   end
 
+  // The code is STATE, or UNREPAIRABLE with REASON when bit 3 is set. The
+  // line counts are stale while the code is NOT_RUN.
+  wire [CODE_BITS-1:0] result_code = result_entry[CODE_BITS-1:0];
+  wire result_ran = |result_code;
+  wire [ENTRY_BITS-CODE_BITS-1:0] result_lines = result_ran ?
+      result_entry[ENTRY_BITS-1:CODE_BITS] : {(ENTRY_BITS - CODE_BITS) {1'b0}};
+  wire unrepairable = result_code[CODE_BITS-1];
+
+  reg [31:0] result_data;
+
   always @* begin
-    read_data = 32'd0;
-    if (hit_ctrl) begin
-      read_data[CTRL_TEST_ONLY] = test_only_reg;
-      read_data[CTRL_FUSE_PROG] = fuse_prog_reg;
-    end
-    if (hit_mem_mask) begin
-      read_data[MEMORIES-1:0] = mem_mask_reg;
-    end
-    if (hit_options) begin
-      read_data[OPT_ORDER] = order_reg;
-      read_data[OPT_BACKGROUND_LSB+:2] = background_reg;
-    end
-    if (hit_status) begin
-      read_data[0] = busy_any;
-      read_data[1] = status_done;
-      read_data[2] = status_error;
-      read_data[3] = fuse_ready;
-      read_data[6:4] = status_phase;
-      read_data[8+:MEM_BITS] = status_memory;
-    end
-    if (hit_irq_status) begin
-      read_data[IRQ_BITS-1:0] = irq_status_reg;
-    end
-    if (hit_irq_enable) begin
-      read_data[IRQ_BITS-1:0] = irq_enable_reg;
-    end
-    if (hit_fuse_timing) begin
-      read_data[TIMING_READ_LSB+:5]   = read_cycles_reg;
-      read_data[TIMING_PULSE_LSB+:16] = pulse_cycles_reg;
-    end
-    if (hit_fuse_status) begin
-      read_data[2:0]  = fuse_status;
-      read_data[7:4]  = fuse_headers_used;
-      read_data[20:8] = fuse_bits_used;
-    end
-    if (hit_latency) begin
-      read_data[15:0] = latency;
-    end
-    if (hit_stalls) begin
-      read_data = stalls;
-    end
-    if (hit_result) begin
-      read_data[RESULT_BITS-1:0] = result_word;
-    end
-    if (hit_fails) begin
-      read_data[FAILS_BITS-1:0] = fails_word;
-    end
-    if (hit_mcode) begin
-      read_data[HB_MCODE_BITS-1:0] = mcode_word;
-    end
+    result_data = 32'd0;
+    result_data[RESULT_STATE_LSB+:3] = unrepairable ? RES_UNREPAIRABLE : result_code[2:0];
+    result_data[RESULT_REASON_LSB+:3] = unrepairable ? result_code[2:0] : WHY_NONE;
+    result_data[RESULT_ROWS_LSB+:LINES_BITS] = result_lines[0+:LINES_BITS];
+    result_data[RESULT_COLS_LSB+:LINES_BITS] = result_lines[LINES_BITS+:LINES_BITS];
+    result_data[RESULT_UNFUSED_LSB+:UNFUSED_BITS] = result_lines[2*LINES_BITS+:UNFUSED_BITS];
   end
+
+  wire [31:0] read_data = (hit_control ? control_data : 32'd0) |
+      (hit_result ? result_data : 32'd0) |
+      (hit_mcode ? {{(32 - HB_MCODE_BITS) {1'b0}}, mcode_word} : 32'd0);
 
   // ------------------------------------------------------------ APB response
   always @(posedge clk) begin
     if (!rst_n) begin
       pready_reg  <= 1'b0;
-      prdata_reg  <= 32'd0;
       pslverr_reg <= 1'b0;
     end else begin
       pready_reg <= 1'b1;
       if (setup) begin
-        prdata_reg  <= read ? read_data : 32'd0;
         pslverr_reg <= error;
       end else if (access_end) begin
         pslverr_reg <= 1'b0;
       end
+    end
+  end
+
+  // Every access phase follows a setup cycle that loads PRDATA, so it needs
+  // no reset. A write or a refused read returns zero.
+  always @(posedge clk) begin
+    if (setup) begin
+      prdata_reg <= s_apb_pwrite ? 32'd0 : read_data;
     end
   end
 
@@ -288,38 +298,19 @@ module hb_csr_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_reg     <= 1'b0;
-      abort_reg     <= 1'b0;
-      test_only_reg <= 1'b0;
-      fuse_prog_reg <= 1'b0;
+      start_reg <= 1'b0;
+      abort_reg <= 1'b0;
     end else begin
       start_reg <= start_write & start_ok;
       abort_reg <= abort_write & busy_any & fuse_ready;
-      if (ctrl_write) begin
-        test_only_reg <= s_apb_pwdata[CTRL_TEST_ONLY];
-        fuse_prog_reg <= s_apb_pwdata[CTRL_FUSE_PROG];
-      end
     end
   end
 
   // ------------------------------------------------------------ setup registers
-  genvar g;
-  generate
-    for (g = 0; g < HB_MCODE_WORDS; g = g + 1) begin : g_mcode
-      localparam [INDEX_BITS-1:0] ELEMENT = g;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          mcode_reg[g*HB_MCODE_BITS+:HB_MCODE_BITS] <= mcode_reset(g);
-        end else if (write && hit_mcode && (index == ELEMENT)) begin
-          mcode_reg[g*HB_MCODE_BITS+:HB_MCODE_BITS] <= s_apb_pwdata[HB_MCODE_BITS-1:0];
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (!rst_n) begin
+      test_only_reg    <= 1'b0;
+      fuse_prog_reg    <= 1'b0;
       mem_mask_reg     <= {MEMORIES{1'b1}};
       order_reg        <= 1'b0;
       background_reg   <= BG_SOLID;
@@ -327,6 +318,10 @@ module hb_csr_regs #(
       pulse_cycles_reg <= PULSE_CYCLES_RESET;
       irq_enable_reg   <= {IRQ_BITS{1'b0}};
     end else if (write) begin
+      if (hit_ctrl) begin
+        test_only_reg <= s_apb_pwdata[CTRL_TEST_ONLY];
+        fuse_prog_reg <= s_apb_pwdata[CTRL_FUSE_PROG];
+      end
       if (hit_mem_mask) begin
         mem_mask_reg <= s_apb_pwdata[MEMORIES-1:0];
       end
@@ -344,17 +339,18 @@ module hb_csr_regs #(
     end
   end
 
-  // Out-of-range timing values are mapped once here, not in hb_fuse.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fuse_read_reg  <= READ_CYCLES_RESET;
-      fuse_pulse_reg <= PULSE_CYCLES_RESET;
-    end else begin
-      fuse_read_reg <= ((read_cycles_reg == 5'd0) || (read_cycles_reg > READ_CYCLES_RESET)) ?
-          READ_CYCLES_RESET : read_cycles_reg;
-      fuse_pulse_reg <= (pulse_cycles_reg == 16'd0) ? 16'd1 : pulse_cycles_reg;
+  genvar g;
+  generate
+    for (g = 0; g < HB_MCODE_WORDS; g = g + 1) begin : g_mcode
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          mcode_reg[g*HB_MCODE_BITS+:HB_MCODE_BITS] <= mcode_reset(g);
+        end else if (write && hit_mcode && word_select[g]) begin
+          mcode_reg[g*HB_MCODE_BITS+:HB_MCODE_BITS] <= s_apb_pwdata[HB_MCODE_BITS-1:0];
+        end
+      end
     end
-  end
+  endgenerate
 
   // ------------------------------------------------------------ interrupt
   wire [IRQ_BITS-1:0] irq_events;
@@ -398,7 +394,8 @@ module hb_csr_regs #(
   assign bist_order        = order_reg;
   assign bist_background   = background_reg;
   assign bist_mcode        = mcode_reg;
-  assign fuse_read_cycles  = fuse_read_reg;
-  assign fuse_pulse_cycles = fuse_pulse_reg;
+  // hb_fuse maps the out-of-range timing values itself.
+  assign fuse_read_cycles  = read_cycles_reg;
+  assign fuse_pulse_cycles = pulse_cycles_reg;
 
 endmodule

@@ -23,8 +23,8 @@ module hb_csr_seq #(
     output wire                                               error_event,
     output wire [                                       15:0] latency,
     output wire [                                       31:0] stalls,
-    output wire [                            MEMORIES*20-1:0] results,
-    output wire [                            MEMORIES*24-1:0] fails,
+    output wire [                            MEMORIES*14-1:0] results,
+    output wire [                                       23:0] fails,
 
     // hb_bist
     output wire                                               bist_start,
@@ -61,8 +61,11 @@ module hb_csr_seq #(
     output wire                                               rep_cmd,
     output wire [((MEMORIES > 1) ? $clog2(MEMORIES) : 1)-1:0] rep_memory,
     input  wire                                               rep_done,
+    // At most five entries of a kind, so the top bit of a count is zero.
+    // verilator lint_off UNUSEDSIGNAL
     input  wire [                                        3:0] rep_rows_used,
     input  wire [                                        3:0] rep_cols_used,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [                                        3:0] rep_unfused,
 
     // hb_fuse
@@ -78,7 +81,10 @@ module hb_csr_seq #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer MEM_BITS = (MEMORIES > 1) ? $clog2(MEMORIES) : 1;
-  localparam integer RESULT_BITS = 20;
+  localparam integer CODE_BITS = 4;
+  localparam integer LINES_BITS = 3;
+  localparam integer UNFUSED_BITS = 4;
+  localparam integer ENTRY_BITS = CODE_BITS + 2 * LINES_BITS + UNFUSED_BITS;
   localparam integer FAILS_BITS = 24;
   localparam integer LATENCY_BITS = 16;
   localparam integer STALLS_BITS = 32;
@@ -120,6 +126,17 @@ module hb_csr_seq #(
   localparam [2:0] STEP_WRITE = 3'd6;
   localparam [2:0] STEP_FUSE = 3'd7;
 
+  // ------------------------------------------------------------ result codes
+  // STATE and REASON are kept as one code. Bit 3 marks UNREPAIRABLE with the
+  // reason in bits 2:0, otherwise bits 2:0 hold the state and the reason is
+  // zero. Code 0 is NOT_RUN.
+  localparam [CODE_BITS-1:0] CODE_NOT_RUN = {1'b0, RES_NOT_RUN};
+  localparam [CODE_BITS-1:0] CODE_PASS = {1'b0, RES_PASS};
+  localparam [CODE_BITS-1:0] CODE_REPAIRED = {1'b0, RES_REPAIRED};
+  localparam [CODE_BITS-1:0] CODE_ABORTED = {1'b0, RES_ABORTED};
+  localparam [CODE_BITS-1:0] CODE_FAILED = {1'b0, RES_FAILED};
+  localparam [CODE_BITS-1:0] CODE_NO_SOLUTION = {1'b1, WHY_NO_SOLUTION};
+
   // ------------------------------------------------------------ registers
   reg [STATE_BITS-1:0] state_reg;
   reg [MEM_BITS-1:0] memory_reg;
@@ -128,16 +145,12 @@ module hb_csr_seq #(
   reg abort_sent_reg;
   reg bist_seen_reg;
   reg fc_seen_reg;
-  reg captured_reg;
   reg [SETTLE_BITS-1:0] settle_reg;
-  reg [2:0] outcome_reg;
-  reg [2:0] reason_reg;
+  reg [CODE_BITS-1:0] code_reg;
   reg error_any_reg;
-  reg fuse_ran_reg;
   reg done_reg;
   reg error_reg;
   reg done_event_reg;
-  reg error_event_reg;
 
   reg bist_start_reg;
   reg bist_array_reg;
@@ -153,12 +166,13 @@ module hb_csr_seq #(
   reg fuse_abort_reg;
 
   reg timing_reg;
-  reg [LATENCY_BITS-1:0] latency_count_reg;
   reg [LATENCY_BITS-1:0] latency_reg;
   reg [STALLS_BITS-1:0] stalls_reg;
-  reg [FAILS_BITS-1:0] fail_count_reg;
-  reg [MEMORIES*FAILS_BITS-1:0] fails_reg;
-  reg [MEMORIES*RESULT_BITS-1:0] results_reg;
+  reg [FAILS_BITS-1:0] count_reg;
+  reg fails_shown_reg;
+  reg memory_failed_reg;
+  reg [MEMORIES*CODE_BITS-1:0] codes_reg;
+  reg [MEMORIES*(ENTRY_BITS-CODE_BITS)-1:0] lines_reg;
 
   reg [STATE_BITS-1:0] state_next;
   reg [MEM_BITS-1:0] memory_next;
@@ -167,16 +181,12 @@ module hb_csr_seq #(
   reg abort_sent_next;
   reg bist_seen_next;
   reg fc_seen_next;
-  reg captured_next;
   reg [SETTLE_BITS-1:0] settle_next;
-  reg [2:0] outcome_next;
-  reg [2:0] reason_next;
+  reg [CODE_BITS-1:0] code_next;
   reg error_any_next;
-  reg fuse_ran_next;
   reg done_next;
   reg error_next;
   reg done_event_next;
-  reg error_event_next;
   reg result_write;
 
   reg bist_start_next;
@@ -202,15 +212,13 @@ module hb_csr_seq #(
   wire fuse_bad = (fuse_status == FST_VERIFY) | (fuse_status == FST_FULL);
 
   // A word counted in the last drain cycle still fails the memory.
-  wire any_fail = (fail_count_reg != {FAILS_BITS{1'b0}}) | cmp_fail_word;
-  wire [2:0] test_outcome = any_fail ? RES_FAILED : RES_PASS;
+  wire any_fail = memory_failed_reg | cmp_fail_word;
+  wire [CODE_BITS-1:0] test_code = any_fail ? CODE_FAILED : CODE_PASS;
 
-  wire [3:0] rows_field = captured_reg ? rep_rows_used : 4'd0;
-  wire [3:0] cols_field = captured_reg ? rep_cols_used : 4'd0;
-  wire [3:0] unfused_field = captured_reg ? rep_unfused : 4'd0;
-  wire [RESULT_BITS-1:0] result_word = {
-    unfused_field, cols_field, rows_field, 1'b0, reason_reg, 1'b0, outcome_reg
-  };
+  // Every memory outside test-only mode has been captured when it finishes.
+  wire [ENTRY_BITS-CODE_BITS-1:0] lines_word = test_only ?
+      {(ENTRY_BITS - CODE_BITS) {1'b0}} :
+      {rep_unfused, rep_cols_used[LINES_BITS-1:0], rep_rows_used[LINES_BITS-1:0]};
 
   // ------------------------------------------------------------ sequencer
   always @* begin
@@ -221,16 +229,12 @@ module hb_csr_seq #(
     abort_sent_next    = abort_sent_reg;
     bist_seen_next     = bist_seen_reg | bist_done;
     fc_seen_next       = fc_seen_reg;
-    captured_next      = captured_reg;
     settle_next        = settled ? settle_reg : settle_reg - 1'b1;
-    outcome_next       = outcome_reg;
-    reason_next        = reason_reg;
+    code_next          = code_reg;
     error_any_next     = error_any_reg;
-    fuse_ran_next      = fuse_ran_reg;
     done_next          = done_reg;
     error_next         = error_reg;
     done_event_next    = 1'b0;
-    error_event_next   = 1'b0;
     result_write       = 1'b0;
 
     bist_start_next    = 1'b0;
@@ -259,7 +263,6 @@ module hb_csr_seq #(
           memory_next        = {MEM_BITS{1'b0}};
           abort_pending_next = 1'b0;
           error_any_next     = 1'b0;
-          fuse_ran_next      = 1'b0;
           done_next          = 1'b0;
           error_next         = 1'b0;
         end
@@ -267,10 +270,8 @@ module hb_csr_seq #(
 
       // next enabled memory
       S_SCAN: begin
-        captured_next   = 1'b0;
         abort_sent_next = 1'b0;
-        outcome_next    = RES_NOT_RUN;
-        reason_next     = WHY_NONE;
+        code_next       = CODE_NOT_RUN;
         if (abort_pending_reg) begin
           state_next = S_END;
         end else if (memory_enabled) begin
@@ -292,7 +293,6 @@ module hb_csr_seq #(
             state_next      = S_FUSE;
             phase_next      = STEP_FUSE;
             fuse_start_next = 1'b1;
-            fuse_ran_next   = 1'b1;
           end else begin
             state_next = S_END;
           end
@@ -304,10 +304,9 @@ module hb_csr_seq #(
       // capture rotation, always completes
       S_CAPTURE: begin
         if (rep_done) begin
-          captured_next = 1'b1;
           if (abort_pending_next) begin
-            state_next   = S_FINISH;
-            outcome_next = RES_ABORTED;
+            state_next = S_FINISH;
+            code_next  = CODE_ABORTED;
           end else begin
             state_next     = S_LOG_CLEAR;
             phase_next     = STEP_SPARE;
@@ -327,7 +326,7 @@ module hb_csr_seq #(
       S_SPARE: begin
         if (abort_pending_reg) begin
           state_next      = S_FLUSH;
-          outcome_next    = RES_ABORTED;
+          code_next       = CODE_ABORTED;
           bist_abort_next = ~bist_done;
           flush_next      = 1'b1;
           settle_next     = SETTLE_CYCLES;
@@ -340,14 +339,14 @@ module hb_csr_seq #(
       // last words of a phase
       S_DRAIN: begin
         if (abort_pending_reg) begin
-          state_next   = S_FLUSH;
-          outcome_next = RES_ABORTED;
-          flush_next   = 1'b1;
-          settle_next  = SETTLE_CYCLES;
+          state_next  = S_FLUSH;
+          code_next   = CODE_ABORTED;
+          flush_next  = 1'b1;
+          settle_next = SETTLE_CYCLES;
         end else if (settled && cmp_idle) begin
           if (test_only) begin
-            state_next   = S_FINISH;
-            outcome_next = test_outcome;
+            state_next = S_FINISH;
+            code_next  = test_code;
           end else begin
             state_next      = S_SEED;
             phase_next      = STEP_SEED;
@@ -360,12 +359,11 @@ module hb_csr_seq #(
       S_SEED: begin
         if (fc_seed_done) begin
           if (abort_pending_next) begin
-            state_next   = S_FINISH;
-            outcome_next = RES_ABORTED;
+            state_next = S_FINISH;
+            code_next  = CODE_ABORTED;
           end else if (fc_aborted) begin
-            state_next   = S_FINISH;
-            outcome_next = RES_UNREPAIRABLE;
-            reason_next  = fc_reason;
+            state_next = S_FINISH;
+            code_next  = {1'b1, fc_reason};
           end else begin
             state_next      = S_ARRAY;
             phase_next      = STEP_ARRAY;
@@ -382,7 +380,7 @@ module hb_csr_seq #(
         fc_seen_next = fc_over;
         if (abort_pending_reg) begin
           state_next      = S_FLUSH;
-          outcome_next    = RES_ABORTED;
+          code_next       = CODE_ABORTED;
           bist_abort_next = ~bist_over;
           flush_next      = 1'b1;
           settle_next     = SETTLE_CYCLES;
@@ -393,8 +391,7 @@ module hb_csr_seq #(
           end
         end else if (fc_collect_done && fc_aborted) begin
           state_next      = S_FLUSH;
-          outcome_next    = RES_UNREPAIRABLE;
-          reason_next     = fc_reason;
+          code_next       = {1'b1, fc_reason};
           bist_abort_next = ~bist_over;
           flush_next      = 1'b1;
           settle_next     = SETTLE_CYCLES;
@@ -419,20 +416,19 @@ module hb_csr_seq #(
       S_ANALYZE: begin
         if (ra_done) begin
           if (abort_pending_next) begin
-            state_next   = S_FINISH;
-            outcome_next = RES_ABORTED;
+            state_next = S_FINISH;
+            code_next  = CODE_ABORTED;
           end else if (!ra_repairable) begin
-            state_next   = S_FINISH;
-            outcome_next = RES_UNREPAIRABLE;
-            reason_next  = WHY_NO_SOLUTION;
+            state_next = S_FINISH;
+            code_next  = CODE_NO_SOLUTION;
           end else if (ra_has_new) begin
             state_next     = S_WRITE;
             phase_next     = STEP_WRITE;
             rep_start_next = 1'b1;
             rep_cmd_next   = CMD_WRITE;
           end else begin
-            state_next   = S_FINISH;
-            outcome_next = RES_PASS;
+            state_next = S_FINISH;
+            code_next  = CODE_PASS;
           end
         end else if (abort_pending_reg && !abort_sent_reg) begin
           ra_abort_next   = 1'b1;
@@ -443,14 +439,14 @@ module hb_csr_seq #(
       // The write rotation is the commit point, so an abort waits for it.
       S_WRITE: begin
         if (rep_done) begin
-          state_next   = S_FINISH;
-          outcome_next = RES_REPAIRED;
+          state_next = S_FINISH;
+          code_next  = CODE_REPAIRED;
         end
       end
 
       S_FINISH: begin
         result_write = 1'b1;
-        if ((outcome_reg == RES_UNREPAIRABLE) || (outcome_reg == RES_ABORTED)) begin
+        if (code_reg[CODE_BITS-1] || (code_reg == CODE_ABORTED)) begin
           error_any_next = 1'b1;
         end
         if (abort_pending_next) begin
@@ -462,7 +458,6 @@ module hb_csr_seq #(
           state_next      = S_FUSE;
           phase_next      = STEP_FUSE;
           fuse_start_next = 1'b1;
-          fuse_ran_next   = 1'b1;
         end else begin
           state_next = S_END;
         end
@@ -479,12 +474,12 @@ module hb_csr_seq #(
 
       // last busy cycle
       S_END: begin
-        state_next       = S_IDLE;
-        phase_next       = STEP_IDLE;
-        done_next        = 1'b1;
-        error_next       = error_any_reg | abort_pending_reg | (fuse_ran_reg & fuse_bad);
-        done_event_next  = 1'b1;
-        error_event_next = error_next;
+        state_next      = S_IDLE;
+        phase_next      = STEP_IDLE;
+        done_next       = 1'b1;
+        // Programming runs whenever it is wanted and no abort is pending.
+        error_next      = error_any_reg | abort_pending_reg | (want_fuse & fuse_bad);
+        done_event_next = 1'b1;
       end
 
       default: begin
@@ -494,27 +489,17 @@ module hb_csr_seq #(
     endcase
   end
 
+  // ---------------------------------------------------------- control state
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= S_IDLE;
       memory_reg        <= {MEM_BITS{1'b0}};
       phase_reg         <= STEP_IDLE;
       abort_pending_reg <= 1'b0;
-      abort_sent_reg    <= 1'b0;
-      bist_seen_reg     <= 1'b0;
-      fc_seen_reg       <= 1'b0;
-      captured_reg      <= 1'b0;
-      settle_reg        <= {SETTLE_BITS{1'b0}};
-      outcome_reg       <= RES_NOT_RUN;
-      reason_reg        <= WHY_NONE;
-      error_any_reg     <= 1'b0;
-      fuse_ran_reg      <= 1'b0;
       done_reg          <= 1'b0;
       error_reg         <= 1'b0;
       done_event_reg    <= 1'b0;
-      error_event_reg   <= 1'b0;
       bist_start_reg    <= 1'b0;
-      bist_array_reg    <= 1'b0;
       bist_abort_reg    <= 1'b0;
       log_clear_reg     <= 1'b0;
       flush_reg         <= 1'b0;
@@ -522,7 +507,6 @@ module hb_csr_seq #(
       ra_start_reg      <= 1'b0;
       ra_abort_reg      <= 1'b0;
       rep_start_reg     <= 1'b0;
-      rep_cmd_reg       <= CMD_CAPTURE;
       fuse_start_reg    <= 1'b0;
       fuse_abort_reg    <= 1'b0;
     end else begin
@@ -530,21 +514,10 @@ module hb_csr_seq #(
       memory_reg        <= memory_next;
       phase_reg         <= phase_next;
       abort_pending_reg <= abort_pending_next;
-      abort_sent_reg    <= abort_sent_next;
-      bist_seen_reg     <= bist_seen_next;
-      fc_seen_reg       <= fc_seen_next;
-      captured_reg      <= captured_next;
-      settle_reg        <= settle_next;
-      outcome_reg       <= outcome_next;
-      reason_reg        <= reason_next;
-      error_any_reg     <= error_any_next;
-      fuse_ran_reg      <= fuse_ran_next;
       done_reg          <= done_next;
       error_reg         <= error_next;
       done_event_reg    <= done_event_next;
-      error_event_reg   <= error_event_next;
       bist_start_reg    <= bist_start_next;
-      bist_array_reg    <= bist_array_next;
       bist_abort_reg    <= bist_abort_next;
       log_clear_reg     <= log_clear_next;
       flush_reg         <= flush_next;
@@ -552,91 +525,115 @@ module hb_csr_seq #(
       ra_start_reg      <= ra_start_next;
       ra_abort_reg      <= ra_abort_next;
       rep_start_reg     <= rep_start_next;
-      rep_cmd_reg       <= rep_cmd_next;
       fuse_start_reg    <= fuse_start_next;
       fuse_abort_reg    <= fuse_abort_next;
     end
   end
 
-  // --------------------------------------------------------- analysis latency
-  wire latency_full = &latency_count_reg;
+  // ------------------------------------------------------ per-memory flags
+  // Each of these is written when its session, memory or phase begins and is
+  // read only after that, so it carries no reset.
+  always @(posedge clk) begin
+    abort_sent_reg <= abort_sent_next;
+    bist_seen_reg  <= bist_seen_next;
+    fc_seen_reg    <= fc_seen_next;
+    settle_reg     <= settle_next;
+    code_reg       <= code_next;
+    error_any_reg  <= error_any_next;
+    bist_array_reg <= bist_array_next;
+    rep_cmd_reg    <= rep_cmd_next;
+  end
+
+  // ------------------------------------------------------- session counters
+  // The failing-word count of test-only mode and the analysis latency count
+  // share one counter, because a test-only session has no analysis. FAILS
+  // shows it only after a test-only START. Reset and START clear the
+  // counters and the results, and a count step is added rather than muxed in.
+  wire session_clear = (state_reg == S_IDLE) && session_start;
+  wire counts_clear = ~rst_n | session_clear;
+  wire fail_count = busy & test_only & cmp_fail_word;
+  wire count_full = test_only ? (&count_reg) : (&count_reg[LATENCY_BITS-1:0]);
+  wire count_step = (test_only ? fail_count : timing_reg) & ~count_full;
+  wire stall_step = cmp_stall_cycle & ~(&stalls_reg);
+
+  // bist_last_issue comes one cycle after the last transfer, so the latency
+  // count starts at two.
+  wire latency_start = bist_last_issue & ~test_only;
+  wire latency_take = (state_reg == S_ANALYZE) && ra_done && !abort_pending_next && timing_reg;
+
+  always @(posedge clk) begin
+    if (counts_clear) begin
+      stalls_reg      <= {STALLS_BITS{1'b0}};
+      count_reg       <= {FAILS_BITS{1'b0}};
+      fails_shown_reg <= rst_n & test_only;
+    end else begin
+      stalls_reg <= stalls_reg + {{(STALLS_BITS - 1) {1'b0}}, stall_step};
+      if (latency_start) begin
+        count_reg <= {{(FAILS_BITS - LATENCY_BITS) {1'b0}}, LATENCY_START};
+      end else begin
+        count_reg <= count_reg + {{(FAILS_BITS - 1) {1'b0}}, count_step};
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      timing_reg        <= 1'b0;
-      latency_count_reg <= {LATENCY_BITS{1'b0}};
-      latency_reg       <= {LATENCY_BITS{1'b0}};
+      timing_reg <= 1'b0;
     end else begin
-      // bist_last_issue comes one cycle after the last transfer, so the
-      // count starts at two.
-      if (bist_last_issue) begin
-        timing_reg        <= 1'b1;
-        latency_count_reg <= LATENCY_START;
-      end else if (timing_reg && !latency_full) begin
-        latency_count_reg <= latency_count_reg + 1'b1;
+      if (latency_start) begin
+        timing_reg <= 1'b1;
       end
-
-      if ((state_reg == S_ANALYZE) && ra_done && !abort_pending_next && timing_reg) begin
-        latency_reg <= latency_count_reg;
-      end
-
       if (((state_reg == S_ANALYZE) && ra_done) || (state_reg == S_FINISH)) begin
         timing_reg <= 1'b0;
       end
     end
   end
 
-  // ---------------------------------------------------------- stall counter
-  wire session_clear = (state_reg == S_IDLE) && session_start;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      stalls_reg <= {STALLS_BITS{1'b0}};
-    end else if (session_clear) begin
-      stalls_reg <= {STALLS_BITS{1'b0}};
-    end else if (cmp_stall_cycle && !(&stalls_reg)) begin
-      stalls_reg <= stalls_reg + 1'b1;
+      latency_reg <= {LATENCY_BITS{1'b0}};
+    end else if (latency_take) begin
+      latency_reg <= count_reg[LATENCY_BITS-1:0];
     end
   end
 
-  // ---------------------------------------------------- failing word counts
-  wire fail_count = busy & test_only & cmp_fail_word;
-  wire [FAILS_BITS-1:0] fail_count_next = (&fail_count_reg) ? fail_count_reg :
-      fail_count_reg + 1'b1;
-
+  // The session count saturates, so the memory's own verdict is a flag.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      fail_count_reg <= {FAILS_BITS{1'b0}};
-    end else if (state_reg == S_SCAN) begin
-      fail_count_reg <= {FAILS_BITS{1'b0}};
+    if (state_reg == S_SCAN) begin
+      memory_failed_reg <= 1'b0;
     end else if (fail_count) begin
-      fail_count_reg <= fail_count_next;
+      memory_failed_reg <= 1'b1;
     end
   end
 
-  // ---------------------------------------------------- per-memory registers
+  // ---------------------------------------------------- per-memory results
+  // Only the code is reset and cleared by START. The line counts read as zero
+  // while the code is NOT_RUN, so they keep whatever they held.
+
   genvar g;
   generate
     for (g = 0; g < MEMORIES; g = g + 1) begin : g_memory
       localparam [MEM_BITS-1:0] INDEX = g;
-      wire selected = (memory_reg == INDEX);
+      localparam integer LINES = ENTRY_BITS - CODE_BITS;
+      wire result_store = result_write && (memory_reg == INDEX);
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          fails_reg[g*FAILS_BITS+:FAILS_BITS]     <= {FAILS_BITS{1'b0}};
-          results_reg[g*RESULT_BITS+:RESULT_BITS] <= {RESULT_BITS{1'b0}};
-        end else if (session_clear) begin
-          fails_reg[g*FAILS_BITS+:FAILS_BITS]     <= {FAILS_BITS{1'b0}};
-          results_reg[g*RESULT_BITS+:RESULT_BITS] <= {RESULT_BITS{1'b0}};
-        end else begin
-          if (selected && fail_count) begin
-            fails_reg[g*FAILS_BITS+:FAILS_BITS] <= fail_count_next;
-          end
-          if (selected && result_write) begin
-            results_reg[g*RESULT_BITS+:RESULT_BITS] <= result_word;
-          end
+        if (counts_clear) begin
+          codes_reg[g*CODE_BITS+:CODE_BITS] <= CODE_NOT_RUN;
+        end else if (result_store) begin
+          codes_reg[g*CODE_BITS+:CODE_BITS] <= code_reg;
         end
       end
+
+      always @(posedge clk) begin
+        if (result_store) begin
+          lines_reg[g*LINES+:LINES] <= lines_word;
+        end
+      end
+
+      assign results[g*ENTRY_BITS+:ENTRY_BITS] = {
+        lines_reg[g*LINES+:LINES], codes_reg[g*CODE_BITS+:CODE_BITS]
+      };
     end
   endgenerate
 
@@ -647,11 +644,10 @@ module hb_csr_seq #(
   assign status_phase    = phase_reg;
   assign status_memory   = memory_reg;
   assign done_event      = done_event_reg;
-  assign error_event     = error_event_reg;
+  assign error_event     = done_event_reg & error_reg;
   assign latency         = latency_reg;
   assign stalls          = stalls_reg;
-  assign results         = results_reg;
-  assign fails           = fails_reg;
+  assign fails           = fails_shown_reg ? count_reg : {FAILS_BITS{1'b0}};
 
   assign bist_start      = bist_start_reg;
   assign bist_array      = bist_array_reg;
