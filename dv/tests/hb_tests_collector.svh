@@ -12,6 +12,7 @@
 `include "hb_test_stall_count.sv"
 `include "hb_test_spare_single_fail.sv"
 `include "hb_test_abort_analysis.sv"
+`include "hb_test_walk_loss.sv"
 
 function automatic hb_test_base create_collector(string name, hb_env env);
   case (name)
@@ -49,6 +50,10 @@ function automatic hb_test_base create_collector(string name, hb_env env);
     end
     "abort_analysis": begin
       hb_test_abort_analysis test = new(env);
+      return test;
+    end
+    "walk_loss": begin
+      hb_test_walk_loss test = new(env);
       return test;
     end
     default: return null;
