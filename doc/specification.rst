@@ -583,10 +583,11 @@ The budget is split as follows: at most 8 cycles from the last operation to
 the collector for a word that does not wait, C(Sr+Sc, Sr) + 3 for the search
 (the assignments enter a four-stage pipeline one per cycle), at most Sr+Sc for
 the walk, one for the result, and the rest (10 in the large build, 14 in the
-small) for words still waiting in the skid buffer. The worst
-case is a program whose last reads return words with Sc failing bits in rows
-that are not covered, none of which is dropped, followed by a search that
-finds no feasible assignment. The measured value of the last analyzed memory
+small) for words still waiting in the skid buffer. The worst case is a
+program whose last reads return words with Sc failing bits in rows that are
+not covered, none of which is dropped, followed by a search that takes the last
+assignment and a walk of Sr rows. A search that finds no feasible assignment
+ends Sr+1 cycles earlier. The measured value of the last analyzed memory
 is readable in the LATENCY register.
 
 9. Repair chain
