@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test mutants synth pnr gate clean
+.PHONY: all lint elab test coverage mutants synth pnr gate clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -66,6 +66,12 @@ test:
 	$(MAKE) --no-print-directory tb-test || status=1; \
 	$(MAKE) --no-print-directory unit-test || status=1; \
 	exit $$status
+
+# ---------------------------------------------------------------- coverage
+# RTL line and branch coverage per unit over the runs of make test, whose
+# instrumented binaries and data files it reuses while they are current
+# (dv/coverage.mk).
+include dv/coverage.mk
 
 # ---------------------------------------------------------------- mutants
 # Deliberate one-line faults from dv/mutants.tsv, each built and run on a copy

@@ -59,13 +59,13 @@ HB_TESTS += $(foreach list,$(sort $(wildcard dv/tests/*.runs)),$(shell sed -e 's
 build/tb_large/Vtb_large: $(TB_DEPS)
 	@mkdir -p build/tb_large
 	@rm -f $@
-	$(TB_VERILATOR) $(TB_FLAGS) --top-module tb_large -Mdir build/tb_large \
+	$(TB_VERILATOR) $(TB_FLAGS) $(COVERAGE_FLAGS) --top-module tb_large -Mdir build/tb_large \
 	    -f rtl/hb_bisr.f $(TB_MODEL) $(TB_COMMON) dv/tb/tb_large.sv $(TB_SVA)
 
 build/tb_small/Vtb_small: $(TB_DEPS)
 	@mkdir -p build/tb_small
 	@rm -f $@
-	$(TB_VERILATOR) $(TB_FLAGS) --top-module tb_small -Mdir build/tb_small \
+	$(TB_VERILATOR) $(TB_FLAGS) $(COVERAGE_FLAGS) --top-module tb_small -Mdir build/tb_small \
 	    -f rtl/hb_bisr.f $(TB_MODEL) $(TB_COMMON) dv/tb/tb_small.sv $(TB_SVA)
 
 build/tb_large/ref/Vref_selftest: $(TB_MODEL) dv/tests/ref_selftest.sv

@@ -28,14 +28,14 @@ build/unit_large/Vtb_fc_ra: $(UNIT_DEPS)
 	@mkdir -p build/unit_large
 	@rm -f $@
 	@echo "unit: building build/unit_large"
-	@$(UNIT_VERILATOR) $(UNIT_FLAGS) -Mdir build/unit_large $(UNIT_RTL) $(UNIT_SRC) \
+	@$(UNIT_VERILATOR) $(UNIT_FLAGS) $(COVERAGE_FLAGS) -Mdir build/unit_large $(UNIT_RTL) $(UNIT_SRC) \
 	    > build/unit_large/build.log 2>&1 || { grep -E '%Error' build/unit_large/build.log | head -20; exit 1; }
 
 build/unit_small/Vtb_fc_ra: $(UNIT_DEPS)
 	@mkdir -p build/unit_small
 	@rm -f $@
 	@echo "unit: building build/unit_small"
-	@$(UNIT_VERILATOR) $(UNIT_FLAGS) -Mdir build/unit_small +define+HB_UNIT_SMALL $(UNIT_RTL) $(UNIT_SRC) \
+	@$(UNIT_VERILATOR) $(UNIT_FLAGS) $(COVERAGE_FLAGS) -Mdir build/unit_small +define+HB_UNIT_SMALL $(UNIT_RTL) $(UNIT_SRC) \
 	    > build/unit_small/build.log 2>&1 || { grep -E '%Error' build/unit_small/build.log | head -20; exit 1; }
 
 .PHONY: unit-build unit-test

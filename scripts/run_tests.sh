@@ -15,10 +15,11 @@ fi
 
 known_file=dv/known_failures.txt
 jobs=${TB_RUN_JOBS:-$(nproc)}
-mkdir -p build/tb_large/logs build/tb_small/logs
+mkdir -p build/tb_large/logs build/tb_small/logs build/tb_large/coverage build/tb_small/coverage
 
 # --------------------------------------------------------------- job list
 commands=()
+data_files=()
 labels=()
 logs=()
 for build in large small; do
@@ -26,9 +27,11 @@ for build in large small; do
     name=${run%%:*}
     seed=${run##*:}
     log=build/tb_${build}/logs/${name}_${seed}.log
+    data=build/tb_${build}/coverage/${name}_${seed}.dat
     labels+=("${build}/${name} seed=${seed}")
     logs+=("$log")
-    commands+=("build/tb_${build}/Vtb_${build} +TEST=${name} +SEED=${seed} +verilator+seed+${seed} +verilator+rand+reset+2 > ${log} 2>&1; echo \$? > ${log}.rc")
+    data_files+=("$data")
+    commands+=("build/tb_${build}/Vtb_${build} +TEST=${name} +SEED=${seed} +verilator+seed+${seed} +verilator+rand+reset+2 +verilator+coverage+file+${data} > ${log} 2>&1; echo \$? > ${log}.rc")
   done
 done
 labels+=("ref_selftest")
@@ -36,6 +39,7 @@ logs+=("build/tb_large/logs/ref_selftest.log")
 commands+=("build/tb_large/ref/Vref_selftest > build/tb_large/logs/ref_selftest.log 2>&1; echo \$? > build/tb_large/logs/ref_selftest.log.rc")
 
 for log in "${logs[@]}"; do rm -f "$log" "$log.rc"; done
+rm -f "${data_files[@]}"
 printf '%s\0' "${commands[@]}" | xargs -0 -P "$jobs" -I{} bash -c '{}'
 
 # ----------------------------------------------------------------- verdicts

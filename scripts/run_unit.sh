@@ -11,22 +11,26 @@ jobs=${UNIT_RUN_JOBS:-$(nproc)}
 start=$(date +%s)
 
 commands=()
+data_files=()
 labels=()
 logs=()
 for build in large small; do
-  mkdir -p build/unit_${build}/logs
+  mkdir -p build/unit_${build}/logs build/unit_${build}/coverage
   for run in "$@"; do
     IFS=: read -r test seed patterns <<< "$run"
     args="+TEST=${test%%/*} +SEED=${seed} +PATTERNS=${patterns}"
     [ "${test#*/}" != "$test" ] && args="$args +DIST=${test#*/}"
     log=build/unit_${build}/logs/${test//\//_}_${seed}.log
+    data=build/unit_${build}/coverage/${test//\//_}_${seed}_${patterns}.dat
     labels+=("${build}/${test} seed=${seed}")
     logs+=("$log")
-    commands+=("begin=\$(date +%s%N); build/unit_${build}/Vtb_fc_ra ${args} +verilator+seed+${seed} +verilator+rand+reset+2 > ${log} 2>&1; echo \$? > ${log}.rc; echo \$(( (\$(date +%s%N) - begin) / 1000000 )) > ${log}.time")
+    data_files+=("$data")
+    commands+=("begin=\$(date +%s%N); build/unit_${build}/Vtb_fc_ra ${args} +verilator+seed+${seed} +verilator+rand+reset+2 +verilator+coverage+file+${data} > ${log} 2>&1; echo \$? > ${log}.rc; echo \$(( (\$(date +%s%N) - begin) / 1000000 )) > ${log}.time")
   done
 done
 
 for log in "${logs[@]}"; do rm -f "$log" "$log.rc" "$log.time"; done
+rm -f "${data_files[@]}"
 printf '%s\0' "${commands[@]}" | xargs -0 -P "$jobs" -I{} bash -c '{}'
 
 # ----------------------------------------------------------------- verdicts

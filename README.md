@@ -76,6 +76,7 @@ it has installed what is missing. It ends with one 'N passed, N failed' line.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds |
 | `make test` | the top-level tests of both builds on fixed seeds, the reference model self-test, and the collector and analyzer unit bench with the repair-rate measurement |
+| `make coverage` | RTL line and branch coverage of every unit over the runs of `make test`, whose data it reuses while current, against 90 percent each, with the exclusions of `dv/coverage_exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
 | `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing, cells per unit and the storage check (outside CI, about four minutes) |
