@@ -38,6 +38,10 @@ package hb_tests_pkg;
   `include "hb_tests_collector.svh"
   `include "hb_tests_group.svh"
   `include "hb_tests_periphery.svh"
+  `include "hb_test_cov_fuse_verify.sv"
+  `include "hb_test_cov_fuse_abort.sv"
+  `include "hb_test_cov_seed_overflow.sv"
+  `include "hb_test_cov_scan_abort.sv"
 
   function automatic hb_test_base create(string name, hb_env env);
     case (name)
@@ -103,6 +107,22 @@ package hb_tests_pkg;
       end
       "largest": begin
         hb_test_largest test = new(env);
+        return test;
+      end
+      "cov_fuse_verify": begin
+        hb_test_cov_fuse_verify test = new(env);
+        return test;
+      end
+      "cov_fuse_abort": begin
+        hb_test_cov_fuse_abort test = new(env);
+        return test;
+      end
+      "cov_seed_overflow": begin
+        hb_test_cov_seed_overflow test = new(env);
+        return test;
+      end
+      "cov_scan_abort": begin
+        hb_test_cov_scan_abort test = new(env);
         return test;
       end
       default: begin
