@@ -77,6 +77,7 @@ it has installed what is missing. It ends with one 'N passed, N failed' line.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds |
 | `make test` | the top-level tests of both builds on fixed seeds, the reference model self-test, and the collector and analyzer unit bench with the repair-rate measurement |
+| `make coverage` | RTL line and branch coverage of every unit over the runs of `make test`, whose data it reuses while current, against 90 percent each, with the exclusions of `dv/coverage_exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
 | `make formal` | SymbiYosys proofs on the formal build: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window (`doc/formal.rst`) |
 | `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
