@@ -311,24 +311,27 @@ module hb_fuse #(
   );
 
   // -------------------------------------------------------- block decoder
+  // The first bit of a memory's segment is the enable of its first entry.
+  wire [SPARE_FIELD-1:0] rows_here = MEM_SPARE_ROWS[m_ring_memory*SPARE_FIELD+:SPARE_FIELD];
+  wire segment_first = m_ring_enable && (m_ring_entry == 3'd0) &&
+                       (m_ring_entry_row == (rows_here != {SPARE_FIELD{1'b0}}));
+
   hb_fuse_decoder #(
-      .MEMORIES      (MEMORIES),
-      .ROW_BITS      (ROW_BITS),
-      .COL_BITS      (COL_BITS),
-      .MEM_SPARE_ROWS(MEM_SPARE_ROWS),
-      .MEM_SPARE_COLS(MEM_SPARE_COLS)
+      .MEMORIES(MEMORIES)
   ) u_decoder (
-      .clk        (clk),
-      .restart    (decoder_restart),
-      .advance    (decoder_advance),
-      .chain_bit  (decoder_bit),
-      .starved    (decoder_starved),
-      .bit_first  (window_bit_first),
-      .bit_second (window_bit_second),
-      .have_first (window_have_first),
-      .have_second(window_have_second),
-      .take_one   (decoder_take_one),
-      .take_two   (decoder_take_two)
+      .clk            (clk),
+      .restart        (decoder_restart),
+      .advance        (decoder_advance),
+      .enable_position(m_ring_enable),
+      .segment_first  (segment_first),
+      .chain_bit      (decoder_bit),
+      .starved        (decoder_starved),
+      .bit_first      (window_bit_first),
+      .bit_second     (window_bit_second),
+      .have_first     (window_have_first),
+      .have_second    (window_have_second),
+      .take_one       (decoder_take_one),
+      .take_two       (decoder_take_two)
   );
 
   // -------------------------------------------------------- block encoder
@@ -351,8 +354,8 @@ module hb_fuse #(
       .ring_bit      (m_ring_bit),
       .ring_memory   (m_ring_memory),
       .ring_entry_row(m_ring_entry_row),
-      .ring_entry    (m_ring_entry),
       .ring_enable   (m_ring_enable),
+      .segment_first (segment_first),
       .ring_fused    (m_ring_fused),
       .token_bit     (token_bit),
       .token_any     (token_any),
@@ -393,7 +396,7 @@ module hb_fuse #(
       .rotate_stop     (reload_rotate_stop),
       .decoder_restart (decoder_restart),
       .decoder_advance (decoder_advance),
-      .ring_step       (ring_step_reg),
+      .ring_valid      (m_ring_valid),
       .steps_over      (steps_over),
       .ring_finished   (ring_finished)
   );

@@ -25,8 +25,8 @@ module hb_fuse_encoder #(
     input wire                                               ring_bit,
     input wire [((MEMORIES > 1) ? $clog2(MEMORIES) : 1)-1:0] ring_memory,
     input wire                                               ring_entry_row,
-    input wire [                                        2:0] ring_entry,
     input wire                                               ring_enable,
+    input wire                                               segment_first,
     input wire                                               ring_fused,
 
     // fuse bits of the block, first bit at token_bit
@@ -134,9 +134,6 @@ module hb_fuse_encoder #(
   reg [TOKEN_COUNT_BITS-1:0] token_count_next;
 
   // ------------------------------------------------------- chain position
-  wire [SPARE_FIELD-1:0] rows_here = MEM_SPARE_ROWS[ring_memory*SPARE_FIELD+:SPARE_FIELD];
-  wire                        segment_first = ring_enable && (ring_entry == 3'd0) &&
-                                              (ring_entry_row == (rows_here != {SPARE_FIELD{1'b0}}));
   wire entry_new = ring_enable && ring_bit && !ring_fused;
   wire memory_adds = add_reg[ring_memory];
   wire [PART_BITS-1:0] record_cost = RECORD_COST[ring_memory*PART_BITS+:PART_BITS];

@@ -40,11 +40,12 @@ module hb_fuse_pulse #(
     end
   end
 
-  // address and count, loaded at the start
+  // Address and count follow the request until a pulse starts, so they
+  // hold the values of the start cycle for the whole pulse.
   always @(posedge clk) begin
     if (prog_reg) begin
       count_reg <= count_reg - 16'd1;
-    end else if (start) begin
+    end else begin
       count_reg <= pulse_cycles;
       addr_reg  <= start_addr;
     end

@@ -40,13 +40,16 @@ module hb_fuse_read #(
     end
   end
 
-  // address and count, loaded with the request
+  // The count follows the request until a read starts. The address is
+  // taken only with a request, because it names the last word read.
   always @(posedge clk) begin
     if (read_reg) begin
       count_reg <= count_reg - 5'd1;
-    end else if (req) begin
+    end else begin
       count_reg <= req_cycles - 5'd1;
-      addr_reg  <= req_addr;
+    end
+    if (!read_reg && req) begin
+      addr_reg <= req_addr;
     end
   end
 

@@ -42,7 +42,7 @@ module hb_fuse_reload #(
     output wire       rotate_stop,
     output wire       decoder_restart,
     output wire       decoder_advance,
-    input  wire       ring_step,
+    input  wire       ring_valid,
     input  wire       steps_over,
     input  wire       ring_finished
 );
@@ -117,7 +117,6 @@ module hb_fuse_reload #(
 
       ST_ROTATE: begin
         if (steps_over) begin
-          count_next = 5'd0;
           state_next = ST_DRAIN;
         end
       end
@@ -154,9 +153,9 @@ module hb_fuse_reload #(
     end
   end
 
-  // drain count, set on entry to the drain
+  // drain count, zero outside the drain
   always @(posedge clk) begin
-    count_reg <= count_next;
+    count_reg <= (state_reg == ST_DRAIN) ? count_next : 5'd0;
   end
 
   // -------------------------------------------------------------- outputs
@@ -177,6 +176,6 @@ module hb_fuse_reload #(
   assign rotate_last     = slot_last;
   assign rotate_stop     = drain_over && (state_reg == ST_DRAIN);
   assign decoder_restart = rotate_go;
-  assign decoder_advance = ring_step && (state_reg == ST_ROTATE);
+  assign decoder_advance = ring_valid && (state_reg == ST_ROTATE);
 
 endmodule
