@@ -16,6 +16,9 @@ otherwise. The exceptions are listed here.
 
 - ``s_ring_bit`` passes ``s_chain_so`` straight through, because the leaving
   bit exists only in its shift cycle.
+- ``m_ring_in`` is formed in the shift cycle from the position that hb_rep
+  shows on the ring port, because the reload decoder follows that position
+  instead of keeping a copy of its own.
 - ``m_chain_shift``, ``m_chain_update``, ``m_mem_ce``, ``m_fuse_read``,
   ``m_fuse_prog`` and ``s_apb_pready`` are gated with ``rst_n``, so that no
   shift, strobe, memory operation, fuse access or APB transfer happens in the
@@ -222,6 +225,11 @@ An operation is transferred in a cycle where ``m_op_valid`` is high and
      - out
      - 1
      - last operation of the phase
+
+Only ``m_op_valid``, ``bist_done``, ``bist_last_issue`` and the launch flag
+are reset. The operation fields and the session settings are loaded before
+``m_op_valid`` rises and have no meaning while it is low, which hb_cmp
+respects by qualifying every macro control with the transfer.
 
 2.2 hb_cmp
 ----------
@@ -578,6 +586,17 @@ section 1.
      - see 2.7
      - ring port for hb_fuse
 
+hb_rep holds the captured segment as one shift register per entry. A capture
+shifts the chain bits of the command's memory into the entry they belong to,
+and a write turns each address once around while its bits go back into the
+chain, so the table is the same after the write. The enables are not turned,
+so the counts stay put during a write. The fused bits of all entries are held
+in chain order and turned by one entry at the end of every shifted entry.
+Every rotation shifts the whole chain, so the fused bit of the entry at the
+chain output is always at the head and drives ``s_ring_fused`` without a
+selector. A copy of the fused bits of the command's memory is taken whenever a
+rotation passes its segment and gives ``rep_unfused``.
+
 2.6 hb_fuse
 -----------
 
@@ -640,6 +659,44 @@ section 1.
      - in/out
      - see 2.7
      - ring port to hb_rep
+
+hb_fuse is built from the modules in the following table.
+
+.. list-table:: hb_fuse modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hb_fuse``
+     - read and window requests, rotation control, ports
+   * - ``hb_fuse_reload``
+     - directory read and one rotation per header slot after reset
+   * - ``hb_fuse_program``
+     - scan, measure, header and data pulses, verify, commit
+   * - ``hb_fuse_read``
+     - read timer, keeps the address of the last word read
+   * - ``hb_fuse_pulse``
+     - program pulse timer
+   * - ``hb_fuse_window``
+     - bit position, window end and two-word prefetch
+   * - ``hb_fuse_scan``
+     - directory and data area scan, published results
+   * - ``hb_fuse_header``, ``hb_fuse_berger``
+     - header fields and their check
+   * - ``hb_fuse_decoder``
+     - block decoder for the reload
+   * - ``hb_fuse_encoder``
+     - entries to add, block length and the bit stream to program
+
+One bit position in ``hb_fuse_window`` serves every phase. It follows the
+decoded block during the reload, runs over the new header word and then the
+data span while programming, runs over the data span again in the verify, and
+finally names the commit bit. Every pulse is issued at that position, and only
+while the program window is open and the position is below the window end, so
+no pulse can leave the window. The read timer keeps the address of the last
+word it read, which is the word counter of the directory scan at reload and of
+the full scan before programming. The reload decoder forms each fuse bit in
+the shift cycle from the position shown on the ring port.
 
 2.7 Ring port between hb_fuse and hb_rep
 ----------------------------------------

@@ -74,14 +74,38 @@ module hb_rep #(
   localparam [1:0] STATE_ROTATE = 2'd2;
 
   // ------------------------------------------------------------ helpers
+  // {carry, sum} of three bits of equal weight
+  function automatic [1:0] full_add;
+    input a;
+    input b;
+    input c;
+    begin
+      full_add = {(a & b) | (c & (a ^ b)), a ^ b ^ c};
+    end
+  endfunction
+
+  // ones among up to ten bits, as a full-adder tree
   function automatic [3:0] count_ones;
     input [SLOTS-1:0] bits;
-    integer index;
+    reg [9:0] padded;
+    reg [1:0] group_a;
+    reg [1:0] group_b;
+    reg [1:0] group_c;
+    reg [1:0] ones_a;
+    reg [1:0] ones_b;
+    reg [1:0] twos_a;
+    reg [1:0] twos_b;
     begin
-      count_ones = 4'd0;
-      for (index = 0; index < SLOTS; index = index + 1) begin
-        count_ones = count_ones + {3'd0, bits[index]};
-      end
+      padded            = 10'd0;
+      padded[SLOTS-1:0] = bits;
+      group_a           = full_add(padded[0], padded[1], padded[2]);
+      group_b           = full_add(padded[3], padded[4], padded[5]);
+      group_c           = full_add(padded[6], padded[7], padded[8]);
+      ones_a            = full_add(group_a[0], group_b[0], group_c[0]);
+      ones_b            = full_add(ones_a[0], padded[9], 1'b0);
+      twos_a            = full_add(group_a[1], group_b[1], group_c[1]);
+      twos_b            = full_add(twos_a[0], ones_a[1], ones_b[1]);
+      count_ones        = {twos_a[1] & twos_b[1], twos_a[1] ^ twos_b[1], twos_b[0], ones_b[0]};
     end
   endfunction
 
