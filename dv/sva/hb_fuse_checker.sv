@@ -199,6 +199,10 @@ module hb_fuse_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_ring_valid && m_ring_last) |-> (ring_steps_reg == 16'(CHAIN_BITS)));
 
+  // the reload decoder works on the bit hb_rep shows in its shift cycle
+  a_decoder_in_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) decoder_advance |-> m_ring_valid && !fuse_ready);
+
   a_decoder_fed :
   assert property (@(posedge clk) disable iff (!rst_n) !(decoder_advance && decoder_starved));
 
