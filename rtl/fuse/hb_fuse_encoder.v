@@ -253,36 +253,31 @@ module hb_fuse_encoder #(
     end
   end
 
+  // The scan and token count gate every rotation's end, so they are reset.
   always @(posedge clk) begin
     if (!rst_n) begin
-      add_reg          <= {MEMORIES{1'b0}};
-      record_reg       <= 1'b0;
-      entry_on_reg     <= 1'b0;
-      skipped_reg      <= 1'b0;
-      scan_reg         <= 1'b0;
-      segment_adds_reg <= 1'b0;
-      before_adds_reg  <= 1'b1;
-      seen_reg         <= 1'b0;
-      token_count_reg  <= {TOKEN_COUNT_BITS{1'b0}};
+      scan_reg        <= 1'b0;
+      token_count_reg <= {TOKEN_COUNT_BITS{1'b0}};
     end else begin
-      add_reg          <= add_next;
-      record_reg       <= record_next;
-      entry_on_reg     <= entry_on_next;
-      skipped_reg      <= skipped_next;
-      scan_reg         <= scan_next;
-      segment_adds_reg <= segment_adds_next;
-      before_adds_reg  <= before_adds_next;
-      seen_reg         <= seen_next;
-      token_count_reg  <= token_count_next;
+      scan_reg        <= scan_next;
+      token_count_reg <= token_count_next;
     end
   end
 
-  // datapath, written before use
+  // measure, record and datapath state, set by the clear and restart
+  // before use
   always @(posedge clk) begin
-    length_reg      <= length_next;
-    token_reg       <= token_next;
-    scan_memory_reg <= scan_memory_next;
-    scan_count_reg  <= scan_count_next;
+    add_reg          <= add_next;
+    record_reg       <= record_next;
+    entry_on_reg     <= entry_on_next;
+    skipped_reg      <= skipped_next;
+    segment_adds_reg <= segment_adds_next;
+    before_adds_reg  <= before_adds_next;
+    seen_reg         <= seen_next;
+    length_reg       <= length_next;
+    token_reg        <= token_next;
+    scan_memory_reg  <= scan_memory_next;
+    scan_count_reg   <= scan_count_next;
   end
 
   assign token_bit    = token_reg[0];
