@@ -8,7 +8,8 @@ module hb_cmp_checker #(
     parameter int MEM_BITS   = 4,
     parameter int ROW_BITS   = 10,
     parameter int COL_BITS   = 10,
-    parameter int SKID_DEPTH = 5
+    parameter int SKID_DEPTH = 5,
+    parameter int ENTRY_BITS = 76
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -32,7 +33,12 @@ module hb_cmp_checker #(
     input logic                            cmp_idle,
     input logic                            cmp_stall_cycle,
     input logic [$clog2(SKID_DEPTH+1)-1:0] skid_count,
-    input logic [$clog2(SKID_DEPTH+1)-1:0] skid_reserved
+    input logic [$clog2(SKID_DEPTH+1)-1:0] skid_reserved,
+    input logic                            skid_push,
+    input logic [          ENTRY_BITS-1:0] skid_in,
+    input logic                            skid_valid,
+    input logic                            skid_ready,
+    input logic [          ENTRY_BITS-1:0] skid_out
 );
 
   localparam logic [1:0] PHASE_ARRAY = 2'd2;
@@ -68,6 +74,51 @@ module hb_cmp_checker #(
   skid_claims_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(skid_reserved) == claims_upstream + int'(skid_count));
+
+  // ------------------------------------------------------------- skid order
+  // Reference queue of the stored words. A word pushed while the buffer is
+  // empty and extraction is ready passes through in the same cycle.
+  logic [ENTRY_BITS-1:0] stored         [$];
+  logic [ENTRY_BITS-1:0] stored_head;
+  int                    stored_count;
+  logic                  pass_through;
+  logic                  taken;
+
+  assign pass_through = skid_push && skid_ready && stored.size() == 0;
+  assign taken = skid_valid && skid_ready;
+  assign stored_count = stored.size();
+  assign stored_head = (stored.size() != 0) ? stored[0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cmp_flush) begin
+      stored.delete();
+    end else begin
+      if (taken && stored.size() != 0) begin
+        void'(stored.pop_front());
+      end
+      if (skid_push && !pass_through) begin
+        stored.push_back(skid_in);
+      end
+    end
+  end
+
+  skid_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> int'(skid_count) < SKID_DEPTH);
+
+  skid_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (taken && skid_count == 0) |-> skid_push);
+
+  skid_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(skid_count) == stored_count);
+
+  skid_order_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (skid_valid && stored_count != 0) |-> skid_out == stored_head);
+
+  skid_passes_through :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (skid_valid && stored_count == 0) |-> (skid_push && skid_out == skid_in));
 
   stall_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,7 +209,8 @@ bind hb_cmp hb_cmp_checker #(
     .MEM_BITS  (MEM_BITS),
     .ROW_BITS  (ROW_BITS),
     .COL_BITS  (COL_BITS),
-    .SKID_DEPTH(SKID_DEPTH)
+    .SKID_DEPTH(SKID_DEPTH),
+    .ENTRY_BITS(ENTRY_BITS)
 ) u_hb_cmp_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -182,5 +234,10 @@ bind hb_cmp hb_cmp_checker #(
     .cmp_idle       (cmp_idle),
     .cmp_stall_cycle(cmp_stall_cycle),
     .skid_count     (skid_count),
-    .skid_reserved  (skid_reserved)
+    .skid_reserved  (skid_reserved),
+    .skid_push      (word_push),
+    .skid_in        (entry_in),
+    .skid_valid     (entry_valid),
+    .skid_ready     (entry_ready),
+    .skid_out       (entry_out)
 );

@@ -73,7 +73,10 @@ module hb_cmp #(
   localparam integer MEM_BITS = (MEMORIES > 1) ? $clog2(MEMORIES) : 1;
   localparam integer SLOTS = SPARE_ROWS + SPARE_COLS;
   localparam integer COUNT_BITS = $clog2(SPARE_COLS + 2);
-  localparam integer POS_BITS = $clog2(((WORD_BITS + 7) / 8) * 8);
+  localparam integer BYTES = (WORD_BITS + 7) / 8;
+  localparam integer POS_BITS = $clog2(BYTES * 8);
+  localparam integer INDEX_BITS = (BYTES > 1) ? $clog2(BYTES) : 1;
+  localparam integer KEEP = (SPARE_COLS < BYTES) ? SPARE_COLS : BYTES;
 
   // Skid buffer depth. The stall is seen one cycle after it is computed, and
   // by then up to four claimed words sit in the port, macro (two) and read
@@ -83,8 +86,10 @@ module hb_cmp #(
   localparam integer SKID_DEPTH = 5;
 
   // ------------------------------------------------------------- skid entry
-  localparam integer ENTRY_DIFF_LSB = 0;
-  localparam integer ENTRY_ROW_LSB = ENTRY_DIFF_LSB + WORD_BITS;
+  localparam integer ENTRY_BYTES_LSB = 0;
+  localparam integer ENTRY_GROUPS_LSB = ENTRY_BYTES_LSB + KEEP * 8;
+  localparam integer ENTRY_OVER = ENTRY_GROUPS_LSB + KEEP * INDEX_BITS;
+  localparam integer ENTRY_ROW_LSB = ENTRY_OVER + 1;
   localparam integer ENTRY_MUX_LSB = ENTRY_ROW_LSB + ROW_BITS;
   localparam integer ENTRY_LAST = ENTRY_MUX_LSB + 4;
   localparam integer ENTRY_BITS = ENTRY_LAST + 1;
@@ -156,15 +161,21 @@ module hb_cmp #(
   );
 
   // ------------------------------------------------------------- compare
-  // The difference goes straight into the skid buffer, which takes the place
-  // of a compare register.
-  wire [WORD_BITS-1:0] word_diff;
-  wire                 word_fail;
+  // The packed difference goes straight into the skid buffer, which takes
+  // the place of a compare register.
+  wire                       word_fail;
+  wire [     SPARE_COLS-1:0] spare_fail;
+  wire [         KEEP*8-1:0] pack_bytes;
+  wire [KEEP*INDEX_BITS-1:0] pack_groups;
+  wire                       pack_over;
 
   hb_cmp_compare #(
+      .SPARE_COLS    (SPARE_COLS),
       .MEMORIES      (MEMORIES),
       .WORD_BITS     (WORD_BITS),
       .MEM_BITS      (MEM_BITS),
+      .KEEP          (KEEP),
+      .INDEX_BITS    (INDEX_BITS),
       .MEM_WIDTH     (MEM_WIDTH),
       .MEM_SPARE_COLS(MEM_SPARE_COLS)
   ) u_compare (
@@ -174,8 +185,11 @@ module hb_cmp #(
       .s_read_memory     (read_memory),
       .s_read_expect_even(read_expect_even),
       .s_read_expect_odd (read_expect_odd),
-      .m_word_diff       (word_diff),
-      .m_word_fail       (word_fail)
+      .m_word_fail       (word_fail),
+      .m_spare_fail      (spare_fail),
+      .m_pack_bytes      (pack_bytes),
+      .m_pack_groups     (pack_groups),
+      .m_pack_over       (pack_over)
   );
 
   // ------------------------------------------------------------- skid buffer
@@ -194,7 +208,9 @@ module hb_cmp #(
   // verilator lint_on UNUSEDSIGNAL
   wire                            skid_busy_next;
 
-  assign entry_in[ENTRY_DIFF_LSB+:WORD_BITS] = word_diff;
+  assign entry_in[ENTRY_BYTES_LSB+:KEEP*8] = pack_bytes;
+  assign entry_in[ENTRY_GROUPS_LSB+:KEEP*INDEX_BITS] = pack_groups;
+  assign entry_in[ENTRY_OVER] = pack_over;
   assign entry_in[ENTRY_ROW_LSB+:ROW_BITS] = read_row;
   assign entry_in[ENTRY_MUX_LSB+:4] = read_mux;
   assign entry_in[ENTRY_LAST] = read_last & read_array;
@@ -222,28 +238,30 @@ module hb_cmp #(
   // ------------------------------------------------------------- phase tags
   // Every word in flight belongs to one memory and one phase, because hb_csr
   // starts a phase only when this unit is idle. The buffer therefore keeps
-  // neither, and extraction takes both from the latest claimed word.
-  reg [MEM_BITS-1:0] phase_memory_reg;
-  reg                phase_log_reg;
+  // neither. The port holds the memory, and extraction takes the phase from
+  // the latest claimed word.
+  reg phase_log_reg;
 
   always @(posedge clk) begin
     if (word_claimed) begin
-      phase_memory_reg <= read_memory;
-      phase_log_reg    <= ~read_array;
+      phase_log_reg <= ~read_array;
     end
   end
 
   // ------------------------------------------------------------- extraction
-  wire                           extract_valid;
-  wire                           extract_ready;
-  wire                           extract_log;
-  wire                           extract_last;
-  wire [         COUNT_BITS-1:0] extract_count;
-  wire [           ROW_BITS-1:0] extract_row;
-  wire [SPARE_COLS*POS_BITS-1:0] extract_pos;
-  wire [           COL_BITS-1:0] extract_base;
-  wire [                    2:0] extract_shift;
-  wire                           extract_busy_next;
+  wire                  extract_valid;
+  wire                  extract_ready;
+  wire                  extract_finish;
+  wire [  COUNT_BITS:0] extract_slot;
+  wire                  extract_log;
+  wire                  extract_last;
+  wire [COUNT_BITS-1:0] extract_count;
+  wire [  ROW_BITS-1:0] extract_row;
+  wire [  POS_BITS-1:0] extract_first;
+  wire [  POS_BITS-1:0] extract_second;
+  wire [  COL_BITS-1:0] extract_base;
+  wire [           2:0] extract_shift;
+  wire                  extract_busy_next;
 
   hb_cmp_extract #(
       .SPARE_COLS    (SPARE_COLS),
@@ -251,8 +269,9 @@ module hb_cmp #(
       .MEMORIES      (MEMORIES),
       .ROW_BITS      (ROW_BITS),
       .COL_BITS      (COL_BITS),
-      .WORD_BITS     (WORD_BITS),
       .MEM_BITS      (MEM_BITS),
+      .KEEP          (KEEP),
+      .INDEX_BITS    (INDEX_BITS),
       .COUNT_BITS    (COUNT_BITS),
       .POS_BITS      (POS_BITS),
       .MEM_MUX_LOG2  (MEM_MUX_LOG2),
@@ -264,21 +283,26 @@ module hb_cmp #(
       .flush       (cmp_flush),
       .s_valid     (entry_valid),
       .s_ready     (entry_ready),
-      .s_bits      (entry_out[ENTRY_DIFF_LSB+:WORD_BITS]),
+      .s_bytes     (entry_out[ENTRY_BYTES_LSB+:KEEP*8]),
+      .s_groups    (entry_out[ENTRY_GROUPS_LSB+:KEEP*INDEX_BITS]),
+      .s_over      (entry_out[ENTRY_OVER]),
       .s_row       (entry_out[ENTRY_ROW_LSB+:ROW_BITS]),
       .s_mux       (entry_out[ENTRY_MUX_LSB+:4]),
       .s_last      (entry_out[ENTRY_LAST]),
-      .phase_memory(phase_memory_reg),
+      .phase_memory(read_memory),
       .phase_log   (phase_log_reg),
       .cov_row     (cov_row),
       .cov_valid   (cov_valid),
       .m_valid     (extract_valid),
       .m_ready     (extract_ready),
+      .m_finish    (extract_finish),
+      .m_slot      (extract_slot),
       .m_log       (extract_log),
       .m_last      (extract_last),
       .m_count     (extract_count),
       .m_row       (extract_row),
-      .m_pos       (extract_pos),
+      .m_first     (extract_first),
+      .m_second    (extract_second),
       .m_base      (extract_base),
       .m_shift     (extract_shift),
       .busy_next   (extract_busy_next)
@@ -303,11 +327,14 @@ module hb_cmp #(
       .flush     (cmp_flush),
       .s_valid   (extract_valid),
       .s_ready   (extract_ready),
+      .s_finish  (extract_finish),
+      .s_slot    (extract_slot),
       .s_log     (extract_log),
       .s_last    (extract_last),
       .s_count   (extract_count),
       .s_row     (extract_row),
-      .s_pos     (extract_pos),
+      .s_first   (extract_first),
+      .s_second  (extract_second),
       .s_base    (extract_base),
       .s_shift   (extract_shift),
       .m_fw_valid(m_fw_valid),
@@ -342,7 +369,7 @@ module hb_cmp #(
       .col_valid    (log_col_valid),
       .col_crossing (read_spare_row),
       .col_row      (read_row),
-      .col_fail     (word_diff[SPARE_COLS-1:0]),
+      .col_fail     (spare_fail),
       .log_row_fail (log_row_fail),
       .log_row_multi(log_row_multi),
       .log_row_line (log_row_line),

@@ -8,8 +8,9 @@ module hb_cmp_extract #(
     parameter integer                  MEMORIES       = 16,
     parameter integer                  ROW_BITS       = 10,
     parameter integer                  COL_BITS       = 10,
-    parameter integer                  WORD_BITS      = 128,
     parameter integer                  MEM_BITS       = 4,
+    parameter integer                  KEEP           = 5,
+    parameter integer                  INDEX_BITS     = 4,
     parameter integer                  COUNT_BITS     = 3,
     parameter integer                  POS_BITS       = 7,
     parameter         [MEMORIES*4-1:0] MEM_MUX_LOG2   = {MEMORIES{4'd1}},
@@ -22,7 +23,9 @@ module hb_cmp_extract #(
     // words from the skid buffer
     input  wire                           s_valid,
     output wire                           s_ready,
-    input  wire [          WORD_BITS-1:0] s_bits,
+    input  wire [             KEEP*8-1:0] s_bytes,
+    input  wire [    KEEP*INDEX_BITS-1:0] s_groups,
+    input  wire                           s_over,
     input  wire [           ROW_BITS-1:0] s_row,
     input  wire [                    3:0] s_mux,
     input  wire                           s_last,
@@ -32,14 +35,17 @@ module hb_cmp_extract #(
     // covered rows
     input  wire [     SLOTS*ROW_BITS-1:0] cov_row,
     input  wire [              SLOTS-1:0] cov_valid,
-    // extracted words
+    // two positions per step
     output wire                           m_valid,
     input  wire                           m_ready,
+    output wire                           m_finish,
+    output wire [             COUNT_BITS:0] m_slot,
     output wire                           m_log,
     output wire                           m_last,
     output wire [         COUNT_BITS-1:0] m_count,
     output wire [           ROW_BITS-1:0] m_row,
-    output wire [SPARE_COLS*POS_BITS-1:0] m_pos,
+    output wire [           POS_BITS-1:0] m_first,
+    output wire [           POS_BITS-1:0] m_second,
     output wire [           COL_BITS-1:0] m_base,
     output wire [                    2:0] m_shift,
     output wire                           busy_next
@@ -48,12 +54,10 @@ module hb_cmp_extract #(
   // ------------------------------------------------------------- geometry
   localparam integer GROUP_BITS = 8;
   localparam integer GROUP_INDEX = 3;
-  localparam integer GROUPS = (WORD_BITS + GROUP_BITS - 1) / GROUP_BITS;
-  localparam integer PAD_BITS = GROUPS * GROUP_BITS;
+  localparam integer PACK_BITS = KEEP * GROUP_BITS;
   localparam integer TAKEN_BITS = COUNT_BITS + 1;
   localparam integer PRODUCT_BITS = COL_BITS + 12;
   localparam [TAKEN_BITS-1:0] TAKEN_STEP = 2;
-  localparam [POS_BITS-1:0] GROUP_STEP = GROUP_BITS[POS_BITS-1:0];
   localparam [COUNT_BITS-1:0] COUNT_PAIR = 2;
   localparam [COUNT_BITS-1:0] COUNT_SPARE = SPARE_COLS[COUNT_BITS-1:0];
   localparam integer SUM_BITS = COUNT_BITS + 1;
@@ -67,15 +71,15 @@ module hb_cmp_extract #(
   integer                           k;
   integer                           m;
   integer                           step;
-  reg     [           POS_BITS-1:0] group_base;
   reg     [           POS_BITS-1:0] position_low;
   reg     [           POS_BITS-1:0] position_high;
 
   // ------------------------------------------------------------- registers
   reg                               x_valid_reg;
   reg                               x_valid_next;
-  reg     [          WORD_BITS-1:0] x_bits_reg;
-  reg     [          WORD_BITS-1:0] x_bits_next;
+  reg     [          PACK_BITS-1:0] x_bits_reg;
+  reg     [          PACK_BITS-1:0] x_bits_next;
+  reg     [    KEEP*INDEX_BITS-1:0] x_groups_reg;
   reg     [         COUNT_BITS-1:0] x_count_reg;
   reg     [         TAKEN_BITS-1:0] x_taken_reg;
   reg     [         TAKEN_BITS-1:0] x_taken_next;
@@ -83,23 +87,13 @@ module hb_cmp_extract #(
   reg     [                    3:0] x_mux_reg;
   reg                               x_last_reg;
 
-  reg                               e_valid_reg;
-  reg                               e_valid_next;
-  reg                               e_log_reg;
-  reg                               e_last_reg;
-  reg     [         COUNT_BITS-1:0] e_count_reg;
-  reg     [           ROW_BITS-1:0] e_row_reg;
-  reg     [SPARE_COLS*POS_BITS-1:0] e_pos_reg;
-  reg     [SPARE_COLS*POS_BITS-1:0] e_pos_next;
-  reg     [           COL_BITS-1:0] e_base_reg;
-  reg     [                    2:0] e_shift_reg;
-
   // ------------------------------------------------------------- count
-  // The incoming word is counted as it loads, by a carry-save tree that
+  // The incoming bytes are counted as they load, by a carry-save tree that
   // reduces its bits three numbers to two per layer. A number is COUNT_BITS
   // wide with a sticky overflow bit on top, which collects every carry out
   // of the top position, so the tree gives min(n, Sc+1) after one final
-  // add and clamp.
+  // add and clamp. A word with more failing bytes than were kept has more
+  // than Sc failing bits.
   function integer layer_size(input integer inputs, input integer layer);
     integer size;
     integer l;
@@ -139,10 +133,10 @@ module hb_cmp_extract #(
   endfunction
 
   localparam integer NUMBER_BITS = COUNT_BITS + 1;
-  localparam integer LAYERS = layer_total(WORD_BITS);
-  localparam integer NUMBERS = layer_base(WORD_BITS, LAYERS + 1);
-  localparam integer LAST_BASE = layer_base(WORD_BITS, LAYERS);
-  localparam integer LAST_SIZE = layer_size(WORD_BITS, LAYERS);
+  localparam integer LAYERS = layer_total(PACK_BITS);
+  localparam integer NUMBERS = layer_base(PACK_BITS, LAYERS + 1);
+  localparam integer LAST_BASE = layer_base(PACK_BITS, LAYERS);
+  localparam integer LAST_SIZE = layer_size(PACK_BITS, LAYERS);
 
   wire [NUMBERS*NUMBER_BITS-1:0] numbers;
   wire [        NUMBER_BITS-1:0] number_a;
@@ -154,15 +148,15 @@ module hb_cmp_extract #(
   genvar layer;
   genvar n;
   generate
-    for (n = 0; n < WORD_BITS; n = n + 1) begin : g_bit
-      assign numbers[n*NUMBER_BITS+:NUMBER_BITS] = {{(NUMBER_BITS - 1) {1'b0}}, s_bits[n]};
+    for (n = 0; n < PACK_BITS; n = n + 1) begin : g_bit
+      assign numbers[n*NUMBER_BITS+:NUMBER_BITS] = {{(NUMBER_BITS - 1) {1'b0}}, s_bytes[n]};
     end
 
     for (layer = 1; layer <= LAYERS; layer = layer + 1) begin : g_layer
-      localparam integer FROM = layer_base(WORD_BITS, layer - 1);
-      localparam integer TO = layer_base(WORD_BITS, layer);
-      localparam integer TRIPLES = layer_size(WORD_BITS, layer - 1) / 3;
-      localparam integer REST = layer_size(WORD_BITS, layer - 1) % 3;
+      localparam integer FROM = layer_base(PACK_BITS, layer - 1);
+      localparam integer TO = layer_base(PACK_BITS, layer);
+      localparam integer TRIPLES = layer_size(PACK_BITS, layer - 1) / 3;
+      localparam integer REST = layer_size(PACK_BITS, layer - 1) % 3;
 
       for (n = 0; n < TRIPLES; n = n + 1) begin : g_triple
         wire [NUMBER_BITS-1:0] a = numbers[(FROM+3*n)*NUMBER_BITS+:NUMBER_BITS];
@@ -193,7 +187,7 @@ module hb_cmp_extract #(
 
   assign number_a = numbers[LAST_BASE*NUMBER_BITS+:NUMBER_BITS];
   assign total = {1'b0, number_a[COUNT_BITS-1:0]} + {1'b0, number_b[COUNT_BITS-1:0]};
-  assign over = number_a[COUNT_BITS] | number_b[COUNT_BITS] | total[COUNT_BITS];
+  assign over = s_over | number_a[COUNT_BITS] | number_b[COUNT_BITS] | total[COUNT_BITS];
 
   generate
     if (LIMIT_VALUE < CAP_VALUE) begin : g_clamp
@@ -205,39 +199,44 @@ module hb_cmp_extract #(
   endgenerate
 
   // ------------------------------------------------------------- lowest two
-  reg [          PAD_BITS-1:0] padded;
-  reg [          PAD_BITS-1:0] first;
-  reg [          PAD_BITS-1:0] second;
-  // verilator lint_off UNUSEDSIGNAL
-  // Pad bits above the word are always zero and never cleared.
-  reg [          PAD_BITS-1:0] clear;
-  // verilator lint_on UNUSEDSIGNAL
-  reg [            GROUPS-1:0] group_any;
-  reg [            GROUPS-1:0] group_multi;
-  reg [            GROUPS-1:0] prefix_one;
-  reg [            GROUPS-1:0] prefix_two;
-  reg [            GROUPS-1:0] below_one;
-  reg [            GROUPS-1:0] below_two;
-  reg [GROUPS*GROUP_INDEX-1:0] lowest;
-  reg [GROUPS*GROUP_INDEX-1:0] next_lowest;
+  reg [       PACK_BITS-1:0] first;
+  reg [       PACK_BITS-1:0] second;
+  reg [       PACK_BITS-1:0] clear;
+  reg [            KEEP-1:0] group_any;
+  reg [            KEEP-1:0] group_multi;
+  reg [            KEEP-1:0] prefix_one;
+  reg [            KEEP-1:0] prefix_two;
+  reg [            KEEP-1:0] below_one;
+  reg [            KEEP-1:0] below_two;
+  reg [KEEP*GROUP_INDEX-1:0] lowest;
+  reg [KEEP*GROUP_INDEX-1:0] next_lowest;
   reg                          seen_one;
   reg                          seen_two;
   reg [          POS_BITS-1:0] position_first;
   reg [          POS_BITS-1:0] position_second;
 
-  always @* begin
-    padded = {PAD_BITS{1'b0}};
-    padded[WORD_BITS-1:0] = x_bits_reg;
+  // A kept byte holds bits 8b to 8b+7 of the word, where b is its byte index.
+  function [POS_BITS-1:0] position(input [INDEX_BITS-1:0] index, input [GROUP_INDEX-1:0] bit_index);
+    // verilator lint_off UNUSEDSIGNAL
+    // A word of one byte has no byte index bit in its positions.
+    reg [INDEX_BITS+GROUP_INDEX-1:0] wide;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      wide = {index, bit_index};
+      position = wide[POS_BITS-1:0];
+    end
+  endfunction
 
-    // lowest two set bits per group
-    for (g = 0; g < GROUPS; g = g + 1) begin
+  always @* begin
+    // lowest two set bits per byte
+    for (g = 0; g < KEEP; g = g + 1) begin
       seen_one = 1'b0;
       seen_two = 1'b0;
       lowest[g*GROUP_INDEX+:GROUP_INDEX] = {GROUP_INDEX{1'b0}};
       next_lowest[g*GROUP_INDEX+:GROUP_INDEX] = {GROUP_INDEX{1'b0}};
       for (i = 0; i < GROUP_BITS; i = i + 1) begin
-        first[g*GROUP_BITS+i]  = padded[g*GROUP_BITS+i] & ~seen_one;
-        second[g*GROUP_BITS+i] = padded[g*GROUP_BITS+i] & seen_one & ~seen_two;
+        first[g*GROUP_BITS+i]  = x_bits_reg[g*GROUP_BITS+i] & ~seen_one;
+        second[g*GROUP_BITS+i] = x_bits_reg[g*GROUP_BITS+i] & seen_one & ~seen_two;
         if (first[g*GROUP_BITS+i]) begin
           lowest[g*GROUP_INDEX+:GROUP_INDEX] = lowest[g*GROUP_INDEX+:GROUP_INDEX] |
               i[GROUP_INDEX-1:0];
@@ -246,39 +245,37 @@ module hb_cmp_extract #(
           next_lowest[g*GROUP_INDEX+:GROUP_INDEX] = next_lowest[g*GROUP_INDEX+:GROUP_INDEX] |
               i[GROUP_INDEX-1:0];
         end
-        seen_two = seen_two | (seen_one & padded[g*GROUP_BITS+i]);
-        seen_one = seen_one | padded[g*GROUP_BITS+i];
+        seen_two = seen_two | (seen_one & x_bits_reg[g*GROUP_BITS+i]);
+        seen_one = seen_one | x_bits_reg[g*GROUP_BITS+i];
       end
       group_any[g]   = seen_one;
       group_multi[g] = seen_two;
     end
 
-    // group prefix, saturating at two
+    // byte prefix, saturating at two
     prefix_one = group_any;
     prefix_two = group_multi;
-    for (step = 1; step < GROUPS; step = step * 2) begin
-      for (g = GROUPS - 1; g >= step; g = g - 1) begin
+    for (step = 1; step < KEEP; step = step * 2) begin
+      for (g = KEEP - 1; g >= step; g = g - 1) begin
         prefix_two[g] = prefix_two[g] | prefix_two[g-step] | (prefix_one[g] & prefix_one[g-step]);
         prefix_one[g] = prefix_one[g] | prefix_one[g-step];
       end
     end
     below_one[0] = 1'b0;
     below_two[0] = 1'b0;
-    for (g = 1; g < GROUPS; g = g + 1) begin
+    for (g = 1; g < KEEP; g = g + 1) begin
       below_one[g] = prefix_one[g-1];
       below_two[g] = prefix_two[g-1];
     end
 
     // positions and bits to clear
-    group_base      = {POS_BITS{1'b0}};
     position_first  = {POS_BITS{1'b0}};
     position_second = {POS_BITS{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      position_low = group_base;
-      position_low[GROUP_INDEX-1:0] = lowest[g*GROUP_INDEX+:GROUP_INDEX];
-      position_high = group_base;
-      position_high[GROUP_INDEX-1:0] = next_lowest[g*GROUP_INDEX+:GROUP_INDEX];
-      group_base = group_base + GROUP_STEP;
+    for (g = 0; g < KEEP; g = g + 1) begin
+      position_low = position(x_groups_reg[g*INDEX_BITS+:INDEX_BITS],
+                              lowest[g*GROUP_INDEX+:GROUP_INDEX]);
+      position_high = position(x_groups_reg[g*INDEX_BITS+:INDEX_BITS],
+                               next_lowest[g*GROUP_INDEX+:GROUP_INDEX]);
       if (!below_one[g]) begin
         clear[g*GROUP_BITS+:GROUP_BITS] = first[g*GROUP_BITS+:GROUP_BITS] |
             second[g*GROUP_BITS+:GROUP_BITS];
@@ -355,8 +352,7 @@ module hb_cmp_extract #(
   wire one_cycle = phase_log | covered | (x_count_reg <= COUNT_PAIR) | (x_count_reg > COUNT_SPARE);
   wire finishing = one_cycle | (taken_after >= {1'b0, x_count_reg});
   wire drop = x_valid_reg & covered & ~x_last_reg;
-  wire e_free = ~e_valid_reg | m_ready;
-  wire advance = x_valid_reg & ~drop & e_free;
+  wire advance = x_valid_reg & ~drop & m_ready;
   wire done = drop | (advance & finishing);
   wire load = s_valid & s_ready;
 
@@ -368,41 +364,24 @@ module hb_cmp_extract #(
     x_taken_next = x_taken_reg;
     if (load) begin
       x_valid_next = 1'b1;
-      x_bits_next  = s_bits;
+      x_bits_next  = s_bytes;
       x_taken_next = {TAKEN_BITS{1'b0}};
     end else if (done) begin
       x_valid_next = 1'b0;
     end else if (advance) begin
-      x_bits_next  = x_bits_reg & ~clear[WORD_BITS-1:0];
+      x_bits_next  = x_bits_reg & ~clear;
       x_taken_next = taken_after;
     end
     if (flush) begin
       x_valid_next = 1'b0;
-    end
-
-    e_valid_next = (advance & finishing) | (e_valid_reg & ~m_ready);
-    if (flush) begin
-      e_valid_next = 1'b0;
-    end
-
-    e_pos_next = e_pos_reg;
-    for (k = 0; k < SPARE_COLS; k = k + 1) begin
-      if (x_taken_reg == k[TAKEN_BITS-1:0]) begin
-        e_pos_next[k*POS_BITS+:POS_BITS] = position_first;
-      end
-      if (x_taken_reg + 1'b1 == k[TAKEN_BITS-1:0]) begin
-        e_pos_next[k*POS_BITS+:POS_BITS] = position_second;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       x_valid_reg <= 1'b0;
-      e_valid_reg <= 1'b0;
     end else begin
       x_valid_reg <= x_valid_next;
-      e_valid_reg <= e_valid_next;
     end
   end
 
@@ -410,32 +389,27 @@ module hb_cmp_extract #(
     x_bits_reg  <= x_bits_next;
     x_taken_reg <= x_taken_next;
     if (load) begin
-      x_count_reg <= count;
-      x_row_reg   <= s_row;
-      x_mux_reg   <= s_mux;
-      x_last_reg  <= s_last;
-    end
-    if (advance) begin
-      e_log_reg   <= phase_log;
-      e_last_reg  <= x_last_reg;
-      e_count_reg <= covered ? {COUNT_BITS{1'b0}} : x_count_reg;
-      e_row_reg   <= x_row_reg;
-      e_pos_reg   <= e_pos_next;
-      e_base_reg  <= base;
-      e_shift_reg <= shift;
+      x_groups_reg <= s_groups;
+      x_count_reg  <= count;
+      x_row_reg    <= s_row;
+      x_mux_reg    <= s_mux;
+      x_last_reg   <= s_last;
     end
   end
 
   // ------------------------------------------------------------- outputs
-  assign m_valid   = e_valid_reg;
-  assign m_log     = e_log_reg;
-  assign m_last    = e_last_reg;
-  assign m_count   = e_count_reg;
-  assign m_row     = e_row_reg;
-  assign m_pos     = e_pos_reg;
-  assign m_base    = e_base_reg;
-  assign m_shift   = e_shift_reg;
+  assign m_valid   = x_valid_reg & ~drop;
+  assign m_finish  = finishing;
+  assign m_slot    = x_taken_reg;
+  assign m_log     = phase_log;
+  assign m_last    = x_last_reg;
+  assign m_count   = covered ? {COUNT_BITS{1'b0}} : x_count_reg;
+  assign m_row     = x_row_reg;
+  assign m_first   = position_first;
+  assign m_second  = position_second;
+  assign m_base    = base;
+  assign m_shift   = shift;
 
-  assign busy_next = x_valid_next | e_valid_next;
+  assign busy_next = x_valid_next;
 
 endmodule

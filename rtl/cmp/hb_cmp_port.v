@@ -68,8 +68,7 @@ module hb_cmp_port #(
   localparam integer TAG_SPARE_COL = 6;
   localparam integer TAG_CLAIM = 7;
   localparam integer TAG_MUX_LSB = 8;
-  localparam integer TAG_MEMORY_LSB = TAG_MUX_LSB + HB_MUX_BITS;
-  localparam integer TAG_ROW_LSB = TAG_MEMORY_LSB + MEM_BITS;
+  localparam integer TAG_ROW_LSB = TAG_MUX_LSB + HB_MUX_BITS;
   localparam integer TAG_BITS = TAG_ROW_LSB + ROW_BITS;
 
   integer m;
@@ -89,7 +88,7 @@ module hb_cmp_port #(
   reg port_last_reg;
   reg port_array_reg;
   reg port_claim_reg;
-  reg [MEM_BITS-1:0] port_memory_reg;
+  reg [MEM_BITS-1:0] memory_reg;
 
   reg delay1_valid_reg;
   reg [TAG_BITS-1:0] delay1_tag_reg;
@@ -166,29 +165,34 @@ module hb_cmp_port #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ce_reg         <= {MEMORIES{1'b0}};
-      we_reg         <= 1'b0;
-      spare_row_reg  <= 1'b0;
-      spare_col_reg  <= 1'b0;
       port_valid_reg <= 1'b0;
     end else begin
       ce_reg         <= ce_next;
-      we_reg         <= transfer & s_op_write;
-      spare_row_reg  <= transfer & s_op_spare_row;
-      spare_col_reg  <= transfer & s_op_spare_col;
       port_valid_reg <= transfer;
     end
   end
 
-  // Address, data and tags load every cycle and are qualified by the valid
-  // bits, so they carry no reset.
+  // Address, data and tags load every cycle and are qualified by the enables
+  // and valid bits, so they carry no reset.
   always @(posedge clk) begin
-    addr_reg        <= {s_op_row, s_op_mux};
-    wdata_even_reg  <= pattern_even;
-    wdata_odd_reg   <= pattern_odd;
-    port_last_reg   <= s_op_last;
-    port_array_reg  <= op_array;
-    port_claim_reg  <= op_claim;
-    port_memory_reg <= s_op_memory;
+    addr_reg       <= {s_op_row, s_op_mux};
+    wdata_even_reg <= pattern_even;
+    wdata_odd_reg  <= pattern_odd;
+    we_reg         <= s_op_write;
+    spare_row_reg  <= s_op_spare_row;
+    spare_col_reg  <= s_op_spare_col;
+    port_last_reg  <= s_op_last;
+    port_array_reg <= op_array;
+    port_claim_reg <= op_claim;
+  end
+
+  // Every word in flight belongs to one memory, because hb_csr starts the
+  // next memory only while the unit is idle, so the memory is held once
+  // instead of travelling with each word.
+  always @(posedge clk) begin
+    if (transfer) begin
+      memory_reg <= s_op_memory;
+    end
   end
 
   assign m_mem_ce        = ce_reg & {MEMORIES{rst_n}};
@@ -220,13 +224,12 @@ module hb_cmp_port #(
   assign port_tag[TAG_SPARE_COL] = spare_col_reg;
   assign port_tag[TAG_CLAIM] = port_claim_reg;
   assign port_tag[TAG_MUX_LSB+:HB_MUX_BITS] = addr_reg[HB_MUX_BITS-1:0];
-  assign port_tag[TAG_MEMORY_LSB+:MEM_BITS] = port_memory_reg;
   assign port_tag[TAG_ROW_LSB+:ROW_BITS] = addr_reg[ROW_BITS+3:HB_MUX_BITS];
 
   always @* begin
     for (m = 0; m < MEMORIES; m = m + 1) begin
       delay2_select_next[m] = ~flush & delay1_valid_reg & delay1_tag_reg[TAG_READ] &
-          (delay1_tag_reg[TAG_MEMORY_LSB+:MEM_BITS] == m[MEM_BITS-1:0]);
+          (memory_reg == m[MEM_BITS-1:0]);
     end
   end
 
@@ -276,7 +279,7 @@ module hb_cmp_port #(
   assign m_read_claim = read_tag_reg[TAG_CLAIM];
   assign m_read_row = read_tag_reg[TAG_ROW_LSB+:ROW_BITS];
   assign m_read_mux = read_tag_reg[TAG_MUX_LSB+:HB_MUX_BITS];
-  assign m_read_memory = read_tag_reg[TAG_MEMORY_LSB+:MEM_BITS];
+  assign m_read_memory = memory_reg;
   assign m_read_expect_even = read_tag_reg[TAG_EXPECT_EVEN];
   assign m_read_expect_odd = read_tag_reg[TAG_EXPECT_ODD];
 

@@ -40,6 +40,10 @@ module hb_cmp_skid #(
   reg     [          DEPTH-1:0] write_enable_next;
   reg     [          DEPTH-1:0] read_ptr_reg;
   reg     [          DEPTH-1:0] read_ptr_next;
+  reg     [          DEPTH-1:0] head_select_reg;
+  reg     [          DEPTH-1:0] head_select_next;
+  reg                           empty_reg;
+  reg                           empty_next;
   reg     [   COUNTER_BITS-1:0] count_reg;
   reg     [   COUNTER_BITS-1:0] count_next;
   reg     [   COUNTER_BITS-1:0] reserved_reg;
@@ -54,14 +58,14 @@ module hb_cmp_skid #(
   // ------------------------------------------------------------- handshake
   // The buffer falls through when empty, so a word goes straight from the
   // compare logic to extraction whenever extraction can take it.
-  wire                          empty = (count_reg == {COUNTER_BITS{1'b0}});
+  wire                          empty = empty_reg;
   wire                          taken = m_valid & m_ready;
   wire                          pop = taken & ~empty;
   wire                          push = s_valid & ~(empty & m_ready);
   wire                          release_slot = claim & ~s_valid;
 
   assign m_valid = ~empty | s_valid;
-  assign m_data  = empty ? s_data : head;
+  assign m_data  = head;
 
   // ------------------------------------------------------------- storage
   // The entry under the write pointer is free unless the buffer is full, so
@@ -80,10 +84,12 @@ module hb_cmp_skid #(
     end
   endgenerate
 
+  // The head and the pass-through share one AND-OR on registered one-hot
+  // selects, so no select is decoded from the count in the data path.
   always @* begin
-    head = {DATA_BITS{1'b0}};
+    head = {DATA_BITS{empty_reg}} & s_data;
     for (k = 0; k < DEPTH; k = k + 1) begin
-      head = head | ({DATA_BITS{read_ptr_reg[k]}} & entries[k*DATA_BITS+:DATA_BITS]);
+      head = head | ({DATA_BITS{head_select_reg[k]}} & entries[k*DATA_BITS+:DATA_BITS]);
     end
   end
 
@@ -111,6 +117,8 @@ module hb_cmp_skid #(
     end
 
     write_enable_next = (count_next == DEPTH_COUNT) ? {DEPTH{1'b0}} : write_ptr_next;
+    empty_next = (count_next == {COUNTER_BITS{1'b0}});
+    head_select_next = empty_next ? {DEPTH{1'b0}} : read_ptr_next;
   end
 
   always @(posedge clk) begin
@@ -118,6 +126,8 @@ module hb_cmp_skid #(
       write_ptr_reg    <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       write_enable_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       read_ptr_reg     <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      head_select_reg  <= {DEPTH{1'b0}};
+      empty_reg        <= 1'b1;
       count_reg        <= {COUNTER_BITS{1'b0}};
       reserved_reg     <= {COUNTER_BITS{1'b0}};
       stall_reg        <= 1'b0;
@@ -125,6 +135,8 @@ module hb_cmp_skid #(
       write_ptr_reg    <= write_ptr_next;
       write_enable_reg <= write_enable_next;
       read_ptr_reg     <= read_ptr_next;
+      head_select_reg  <= head_select_next;
+      empty_reg        <= empty_next;
       count_reg        <= count_next;
       reserved_reg     <= reserved_next;
       stall_reg        <= stall_next;
@@ -134,6 +146,6 @@ module hb_cmp_skid #(
   assign stall     = stall_reg;
   assign count     = count_reg;
   assign reserved  = reserved_reg;
-  assign busy_next = (count_next != {COUNTER_BITS{1'b0}});
+  assign busy_next = ~empty_next;
 
 endmodule
