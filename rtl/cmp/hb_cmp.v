@@ -107,7 +107,7 @@ module hb_cmp #(
   wire                 read_claim;
   wire [ ROW_BITS-1:0] read_row;
   wire [          3:0] read_mux;
-  wire [ MEM_BITS-1:0] read_memory;
+  wire [ MEMORIES-1:0] read_select;
   wire                 read_expect_even;
   wire                 read_expect_odd;
   wire                 port_busy_next;
@@ -154,7 +154,7 @@ module hb_cmp #(
       .m_read_claim      (read_claim),
       .m_read_row        (read_row),
       .m_read_mux        (read_mux),
-      .m_read_memory     (read_memory),
+      .m_read_select     (read_select),
       .m_read_expect_even(read_expect_even),
       .m_read_expect_odd (read_expect_odd),
       .busy_next         (port_busy_next)
@@ -173,7 +173,6 @@ module hb_cmp #(
       .SPARE_COLS    (SPARE_COLS),
       .MEMORIES      (MEMORIES),
       .WORD_BITS     (WORD_BITS),
-      .MEM_BITS      (MEM_BITS),
       .KEEP          (KEEP),
       .INDEX_BITS    (INDEX_BITS),
       .MEM_WIDTH     (MEM_WIDTH),
@@ -182,7 +181,7 @@ module hb_cmp #(
       .s_read_data       (read_data),
       .s_read_read       (read_read),
       .s_read_spare_col  (read_spare_col),
-      .s_read_memory     (read_memory),
+      .s_read_select     (read_select),
       .s_read_expect_even(read_expect_even),
       .s_read_expect_odd (read_expect_odd),
       .m_word_fail       (word_fail),
@@ -252,7 +251,7 @@ module hb_cmp #(
   wire                  extract_valid;
   wire                  extract_ready;
   wire                  extract_finish;
-  wire [  COUNT_BITS:0] extract_slot;
+  wire [COUNT_BITS-1:0] extract_pair;
   wire                  extract_log;
   wire                  extract_last;
   wire [COUNT_BITS-1:0] extract_count;
@@ -269,7 +268,6 @@ module hb_cmp #(
       .MEMORIES      (MEMORIES),
       .ROW_BITS      (ROW_BITS),
       .COL_BITS      (COL_BITS),
-      .MEM_BITS      (MEM_BITS),
       .KEEP          (KEEP),
       .INDEX_BITS    (INDEX_BITS),
       .COUNT_BITS    (COUNT_BITS),
@@ -289,14 +287,14 @@ module hb_cmp #(
       .s_row       (entry_out[ENTRY_ROW_LSB+:ROW_BITS]),
       .s_mux       (entry_out[ENTRY_MUX_LSB+:4]),
       .s_last      (entry_out[ENTRY_LAST]),
-      .phase_memory(read_memory),
+      .phase_select(read_select),
       .phase_log   (phase_log_reg),
       .cov_row     (cov_row),
       .cov_valid   (cov_valid),
       .m_valid     (extract_valid),
       .m_ready     (extract_ready),
       .m_finish    (extract_finish),
-      .m_slot      (extract_slot),
+      .m_pair      (extract_pair),
       .m_log       (extract_log),
       .m_last      (extract_last),
       .m_count     (extract_count),
@@ -328,7 +326,7 @@ module hb_cmp #(
       .s_valid   (extract_valid),
       .s_ready   (extract_ready),
       .s_finish  (extract_finish),
-      .s_slot    (extract_slot),
+      .s_pair    (extract_pair),
       .s_log     (extract_log),
       .s_last    (extract_last),
       .s_count   (extract_count),

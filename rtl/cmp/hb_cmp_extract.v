@@ -8,7 +8,6 @@ module hb_cmp_extract #(
     parameter integer                  MEMORIES       = 16,
     parameter integer                  ROW_BITS       = 10,
     parameter integer                  COL_BITS       = 10,
-    parameter integer                  MEM_BITS       = 4,
     parameter integer                  KEEP           = 5,
     parameter integer                  INDEX_BITS     = 4,
     parameter integer                  COUNT_BITS     = 3,
@@ -30,7 +29,7 @@ module hb_cmp_extract #(
     input  wire [                    3:0] s_mux,
     input  wire                           s_last,
     // memory and phase of every word in flight
-    input  wire [           MEM_BITS-1:0] phase_memory,
+    input  wire [           MEMORIES-1:0] phase_select,
     input  wire                           phase_log,
     // covered rows
     input  wire [     SLOTS*ROW_BITS-1:0] cov_row,
@@ -39,7 +38,7 @@ module hb_cmp_extract #(
     output wire                           m_valid,
     input  wire                           m_ready,
     output wire                           m_finish,
-    output wire [             COUNT_BITS:0] m_slot,
+    output wire [         COUNT_BITS-1:0] m_pair,
     output wire                           m_log,
     output wire                           m_last,
     output wire [         COUNT_BITS-1:0] m_count,
@@ -55,9 +54,8 @@ module hb_cmp_extract #(
   localparam integer GROUP_BITS = 8;
   localparam integer GROUP_INDEX = 3;
   localparam integer PACK_BITS = KEEP * GROUP_BITS;
-  localparam integer TAKEN_BITS = COUNT_BITS + 1;
   localparam integer PRODUCT_BITS = COL_BITS + 12;
-  localparam [TAKEN_BITS-1:0] TAKEN_STEP = 2;
+  localparam [COUNT_BITS-1:0] PAIR_STEP = 1;
   localparam [COUNT_BITS-1:0] COUNT_PAIR = 2;
   localparam [COUNT_BITS-1:0] COUNT_SPARE = SPARE_COLS[COUNT_BITS-1:0];
   localparam integer SUM_BITS = COUNT_BITS + 1;
@@ -81,8 +79,8 @@ module hb_cmp_extract #(
   reg     [          PACK_BITS-1:0] x_bits_next;
   reg     [    KEEP*INDEX_BITS-1:0] x_groups_reg;
   reg     [         COUNT_BITS-1:0] x_count_reg;
-  reg     [         TAKEN_BITS-1:0] x_taken_reg;
-  reg     [         TAKEN_BITS-1:0] x_taken_next;
+  reg     [         COUNT_BITS-1:0] x_pair_reg;
+  reg     [         COUNT_BITS-1:0] x_pair_next;
   reg     [           ROW_BITS-1:0] x_row_reg;
   reg     [                    3:0] x_mux_reg;
   reg                               x_last_reg;
@@ -322,11 +320,9 @@ module hb_cmp_extract #(
     mux_log2_select   = 3'd0;
     interleave_select = 1'b0;
     for (m = 0; m < MEMORIES; m = m + 1) begin
-      if (phase_memory == m[MEM_BITS-1:0]) begin
-        width_select      = MEM_WIDTH[8*m+:8];
-        mux_log2_select   = MEM_MUX_LOG2[4*m+:3];
-        interleave_select = MEM_INTERLEAVE[m];
-      end
+      width_select      = width_select | (MEM_WIDTH[8*m+:8] & {8{phase_select[m]}});
+      mux_log2_select   = mux_log2_select | (MEM_MUX_LOG2[4*m+:3] & {3{phase_select[m]}});
+      interleave_select = interleave_select | (MEM_INTERLEAVE[m] & phase_select[m]);
     end
 
     product = {PRODUCT_BITS{1'b0}};
@@ -348,9 +344,11 @@ module hb_cmp_extract #(
   // A word is finished in one cycle when it has at most two failing bits,
   // more than Sc of them, is a log word or has a covered row. The last word
   // of a phase is never dropped, so its marker reaches the collector.
-  wire [TAKEN_BITS-1:0] taken_after = x_taken_reg + TAKEN_STEP;
+  // Positions leave in pairs, so a word has given 2 * pair_after of them
+  // once this step is done.
+  wire [COUNT_BITS-1:0] pair_after = x_pair_reg + PAIR_STEP;
   wire one_cycle = phase_log | covered | (x_count_reg <= COUNT_PAIR) | (x_count_reg > COUNT_SPARE);
-  wire finishing = one_cycle | (taken_after >= {1'b0, x_count_reg});
+  wire finishing = one_cycle | ({pair_after, 1'b0} >= {1'b0, x_count_reg});
   wire drop = x_valid_reg & covered & ~x_last_reg;
   wire advance = x_valid_reg & ~drop & m_ready;
   wire done = drop | (advance & finishing);
@@ -361,16 +359,16 @@ module hb_cmp_extract #(
   always @* begin
     x_valid_next = x_valid_reg;
     x_bits_next  = x_bits_reg;
-    x_taken_next = x_taken_reg;
+    x_pair_next  = x_pair_reg;
     if (load) begin
       x_valid_next = 1'b1;
       x_bits_next  = s_bytes;
-      x_taken_next = {TAKEN_BITS{1'b0}};
+      x_pair_next  = {COUNT_BITS{1'b0}};
     end else if (done) begin
       x_valid_next = 1'b0;
     end else if (advance) begin
       x_bits_next  = x_bits_reg & ~clear;
-      x_taken_next = taken_after;
+      x_pair_next  = pair_after;
     end
     if (flush) begin
       x_valid_next = 1'b0;
@@ -387,7 +385,7 @@ module hb_cmp_extract #(
 
   always @(posedge clk) begin
     x_bits_reg  <= x_bits_next;
-    x_taken_reg <= x_taken_next;
+    x_pair_reg  <= x_pair_next;
     if (load) begin
       x_groups_reg <= s_groups;
       x_count_reg  <= count;
@@ -400,7 +398,7 @@ module hb_cmp_extract #(
   // ------------------------------------------------------------- outputs
   assign m_valid   = x_valid_reg & ~drop;
   assign m_finish  = finishing;
-  assign m_slot    = x_taken_reg;
+  assign m_pair    = x_pair_reg;
   assign m_log     = phase_log;
   assign m_last    = x_last_reg;
   assign m_count   = covered ? {COUNT_BITS{1'b0}} : x_count_reg;

@@ -16,7 +16,7 @@ module hb_cmp_map #(
     input  wire                           s_valid,
     output wire                           s_ready,
     input  wire                           s_finish,
-    input  wire [             COUNT_BITS:0] s_slot,
+    input  wire [         COUNT_BITS-1:0] s_pair,
     input  wire                           s_log,
     input  wire                           s_last,
     input  wire [         COUNT_BITS-1:0] s_count,
@@ -41,7 +41,6 @@ module hb_cmp_map #(
 );
 
   localparam integer SHIFT_BITS = POS_BITS + 4;
-  localparam integer SLOT_BITS = COUNT_BITS + 1;
   localparam [COUNT_BITS-1:0] COUNT_SPARE = SPARE_COLS[COUNT_BITS-1:0];
   localparam [COUNT_BITS-1:0] COUNT_ONE = 1;
   localparam integer SUM_BITS = ((SHIFT_BITS > COL_BITS) ? SHIFT_BITS : COL_BITS) + 1;
@@ -67,7 +66,7 @@ module hb_cmp_map #(
 
   // ------------------------------------------------------------- mapping
   // Physical column = (position << shift) + base. The two positions of a
-  // step are mapped as they arrive and fill the slots from s_slot upwards.
+  // step are mapped as they arrive and fill slots 2p and 2p+1 of pair p.
   function [COL_BITS-1:0] physical_column(input [POS_BITS-1:0] position, input [2:0] amount,
                                           input [COL_BITS-1:0] offset);
     reg [SUM_BITS-1:0] wide;
@@ -85,11 +84,8 @@ module hb_cmp_map #(
   always @* begin
     e_cols_next = e_cols_reg;
     for (k = 0; k < SPARE_COLS; k = k + 1) begin
-      if (s_slot == k[SLOT_BITS-1:0]) begin
-        e_cols_next[k*COL_BITS+:COL_BITS] = column_first;
-      end
-      if (s_slot + 1'b1 == k[SLOT_BITS-1:0]) begin
-        e_cols_next[k*COL_BITS+:COL_BITS] = column_second;
+      if (s_pair == k[COUNT_BITS:1]) begin
+        e_cols_next[k*COL_BITS+:COL_BITS] = (k % 2 == 0) ? column_first : column_second;
       end
     end
   end

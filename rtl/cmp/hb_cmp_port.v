@@ -47,7 +47,7 @@ module hb_cmp_port #(
     output wire                          m_read_claim,
     output wire [          ROW_BITS-1:0] m_read_row,
     output wire [                   3:0] m_read_mux,
-    output wire [          MEM_BITS-1:0] m_read_memory,
+    output wire [          MEMORIES-1:0] m_read_select,
     output wire                          m_read_expect_even,
     output wire                          m_read_expect_odd,
     output wire                          busy_next
@@ -228,26 +228,26 @@ module hb_cmp_port #(
 
   always @* begin
     for (m = 0; m < MEMORIES; m = m + 1) begin
-      delay2_select_next[m] = ~flush & delay1_valid_reg & delay1_tag_reg[TAG_READ] &
-          (memory_reg == m[MEM_BITS-1:0]);
+      delay2_select_next[m] = (memory_reg == m[MEM_BITS-1:0]);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      delay1_valid_reg  <= 1'b0;
-      delay2_valid_reg  <= 1'b0;
-      delay2_select_reg <= {MEMORIES{1'b0}};
-      read_valid_reg    <= 1'b0;
+      delay1_valid_reg <= 1'b0;
+      delay2_valid_reg <= 1'b0;
+      read_valid_reg   <= 1'b0;
     end else begin
-      delay1_valid_reg  <= port_valid_reg & ~flush;
-      delay2_valid_reg  <= delay1_valid_reg & ~flush;
-      delay2_select_reg <= delay2_select_next;
-      read_valid_reg    <= delay2_valid_reg & ~flush;
+      delay1_valid_reg <= port_valid_reg & ~flush;
+      delay2_valid_reg <= delay1_valid_reg & ~flush;
+      read_valid_reg   <= delay2_valid_reg & ~flush;
     end
   end
 
+  // The select only steers read data, which the read and valid tags qualify,
+  // so it follows the memory of the phase.
   always @(posedge clk) begin
+    delay2_select_reg <= delay2_select_next;
     delay1_tag_reg <= port_tag;
     delay2_tag_reg <= delay1_tag_reg;
     read_tag_reg   <= delay2_tag_reg;
@@ -279,7 +279,7 @@ module hb_cmp_port #(
   assign m_read_claim = read_tag_reg[TAG_CLAIM];
   assign m_read_row = read_tag_reg[TAG_ROW_LSB+:ROW_BITS];
   assign m_read_mux = read_tag_reg[TAG_MUX_LSB+:HB_MUX_BITS];
-  assign m_read_memory = memory_reg;
+  assign m_read_select = delay2_select_reg;
   assign m_read_expect_even = read_tag_reg[TAG_EXPECT_EVEN];
   assign m_read_expect_odd = read_tag_reg[TAG_EXPECT_ODD];
 

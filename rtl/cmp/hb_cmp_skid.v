@@ -38,6 +38,7 @@ module hb_cmp_skid #(
   reg     [          DEPTH-1:0] write_ptr_next;
   reg     [          DEPTH-1:0] write_enable_reg;
   reg     [          DEPTH-1:0] write_enable_next;
+  reg     [          DEPTH-1:0] write_hold_reg;
   reg     [          DEPTH-1:0] read_ptr_reg;
   reg     [          DEPTH-1:0] read_ptr_next;
   reg     [          DEPTH-1:0] head_select_reg;
@@ -71,14 +72,15 @@ module hb_cmp_skid #(
   // The entry under the write pointer is free unless the buffer is full, so
   // it takes every word from compare and a push only moves the pointer. The
   // enables come straight from flops to keep the late fail decision off them.
+  // Each enable has its complement in a flop of its own, so an entry bit
+  // takes one AND-OR instead of an enable mux.
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
       reg [DATA_BITS-1:0] entry_reg;
       always @(posedge clk) begin
-        if (write_enable_reg[e]) begin
-          entry_reg <= s_data;
-        end
+        entry_reg <= ({DATA_BITS{write_hold_reg[e]}} & entry_reg) |
+            ({DATA_BITS{write_enable_reg[e]}} & s_data);
       end
       assign entries[e*DATA_BITS+:DATA_BITS] = entry_reg;
     end
@@ -125,6 +127,7 @@ module hb_cmp_skid #(
     if (!rst_n) begin
       write_ptr_reg    <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       write_enable_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      write_hold_reg   <= {{(DEPTH - 1) {1'b1}}, 1'b0};
       read_ptr_reg     <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       head_select_reg  <= {DEPTH{1'b0}};
       empty_reg        <= 1'b1;
@@ -134,6 +137,7 @@ module hb_cmp_skid #(
     end else begin
       write_ptr_reg    <= write_ptr_next;
       write_enable_reg <= write_enable_next;
+      write_hold_reg   <= ~write_enable_next;
       read_ptr_reg     <= read_ptr_next;
       head_select_reg  <= head_select_next;
       empty_reg        <= empty_next;
