@@ -306,36 +306,30 @@ module hb_cmp_extract #(
   end
 
   // ------------------------------------------------------------- column base
-  // The base is s*W without interleave (a shift-add on the select) and s with
-  // it, where the position is shifted left by log2 CM before the add.
-  reg [             7:0] width_select;
-  reg [             2:0] mux_log2_select;
-  reg                    interleave_select;
+  // The base is s*W without interleave and s with it, where the position is
+  // shifted left by log2 CM before the add. Each memory's s*W is a shift-add
+  // over the set bits of its constant W, and memories of one width share it.
   reg [PRODUCT_BITS-1:0] product;
-  reg [    COL_BITS-1:0] base;
+  reg [PRODUCT_BITS-1:0] product_memory;
   reg [             2:0] shift;
+  reg [    COL_BITS-1:0] base;
 
   always @* begin
-    width_select      = 8'd0;
-    mux_log2_select   = 3'd0;
-    interleave_select = 1'b0;
-    for (m = 0; m < MEMORIES; m = m + 1) begin
-      width_select      = width_select | (MEM_WIDTH[8*m+:8] & {8{phase_select[m]}});
-      mux_log2_select   = mux_log2_select | (MEM_MUX_LOG2[4*m+:3] & {3{phase_select[m]}});
-      interleave_select = interleave_select | (MEM_INTERLEAVE[m] & phase_select[m]);
-    end
-
     product = {PRODUCT_BITS{1'b0}};
-    if (interleave_select) begin
-      product[3:0] = x_mux_reg;
-      shift = mux_log2_select;
-    end else begin
-      for (k = 0; k < 4; k = k + 1) begin
-        if (x_mux_reg[k]) begin
-          product = product + ({{(PRODUCT_BITS - 8) {1'b0}}, width_select} << k);
+    shift   = 3'd0;
+    for (m = 0; m < MEMORIES; m = m + 1) begin
+      product_memory = {PRODUCT_BITS{1'b0}};
+      if (MEM_INTERLEAVE[m]) begin
+        product_memory[3:0] = x_mux_reg;
+        shift = shift | (MEM_MUX_LOG2[4*m+:3] & {3{phase_select[m]}});
+      end else begin
+        for (k = 0; k < 8; k = k + 1) begin
+          if (MEM_WIDTH[8*m+k]) begin
+            product_memory = product_memory + ({{(PRODUCT_BITS - 4) {1'b0}}, x_mux_reg} << k);
+          end
         end
       end
-      shift = 3'd0;
+      product = product | (product_memory & {PRODUCT_BITS{phase_select[m]}});
     end
     base = product[COL_BITS-1:0];
   end
