@@ -3,13 +3,19 @@
 // =============================================================================
 
 module hb_cmp_checker #(
-    parameter int SPARE_COLS = 5,
-    parameter int MEMORIES   = 16,
-    parameter int MEM_BITS   = 4,
-    parameter int ROW_BITS   = 10,
-    parameter int COL_BITS   = 10,
-    parameter int SKID_DEPTH = 5,
-    parameter int ENTRY_BITS = 76
+    parameter int                    SPARE_ROWS     = 5,
+    parameter int                    SPARE_COLS     = 5,
+    parameter int                    MEMORIES       = 16,
+    parameter int                    MEM_BITS       = 4,
+    parameter int                    ROW_BITS       = 10,
+    parameter int                    COL_BITS       = 10,
+    parameter int                    SKID_DEPTH     = 5,
+    parameter int                    ENTRY_BITS     = 76,
+    parameter int                    WORD_BITS      = 128,
+    parameter int                    KEEP           = 5,
+    parameter int                    INDEX_BITS     = 4,
+    parameter logic [MEMORIES*8-1:0] MEM_WIDTH      = '0,
+    parameter logic [MEMORIES*4-1:0] MEM_SPARE_COLS = '0
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -38,7 +44,25 @@ module hb_cmp_checker #(
     input logic [          ENTRY_BITS-1:0] skid_in,
     input logic                            skid_valid,
     input logic                            skid_ready,
-    input logic [          ENTRY_BITS-1:0] skid_out
+    input logic [          ENTRY_BITS-1:0] skid_out,
+    input logic [          SKID_DEPTH-1:0] skid_enable,
+    input logic [          SKID_DEPTH-1:0] skid_hold,
+    input logic [          SPARE_ROWS-1:0] log_row_fail,
+    input logic [          SPARE_ROWS-1:0] log_row_open,
+    input logic [          SPARE_COLS-1:0] log_col_fail,
+    input logic [          SPARE_COLS-1:0] log_col_open,
+    input logic                            read_valid,
+    input logic [           WORD_BITS-1:0] read_data,
+    input logic                            read_read,
+    input logic                            read_spare_col,
+    input logic [            MEMORIES-1:0] read_select,
+    input logic                            read_expect_even,
+    input logic                            read_expect_odd,
+    input logic                            word_fail,
+    input logic [          SPARE_COLS-1:0] spare_fail,
+    input logic [              KEEP*8-1:0] pack_bytes,
+    input logic [     KEEP*INDEX_BITS-1:0] pack_groups,
+    input logic                            pack_over
 );
 
   localparam logic [1:0] PHASE_ARRAY = 2'd2;
@@ -78,7 +102,7 @@ module hb_cmp_checker #(
   // ------------------------------------------------------------- skid order
   // Reference queue of the stored words. A word pushed while the buffer is
   // empty and extraction is ready passes through in the same cycle.
-  logic [ENTRY_BITS-1:0] stored         [$];
+  logic [ENTRY_BITS-1:0] stored       [$];
   logic [ENTRY_BITS-1:0] stored_head;
   int                    stored_count;
   logic                  pass_through;
@@ -102,12 +126,16 @@ module hb_cmp_checker #(
     end
   end
 
+  // Each entry is written through an enable and a hold kept in two flops,
+  // which must stay complementary.
+  skid_hold_complement :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_hold == ~skid_enable);
+
   skid_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> int'(skid_count) < SKID_DEPTH);
 
   skid_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (taken && skid_count == 0) |-> skid_push);
+  assert property (@(posedge clk) disable iff (!rst_n) (taken && skid_count == 0) |-> skid_push);
 
   skid_count_kept :
   assert property (@(posedge clk) disable iff (!rst_n) int'(skid_count) == stored_count);
@@ -154,6 +182,62 @@ module hb_cmp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (transfer && seen && (s_op_memory != last_memory ||
       (s_op_phase == PHASE_ARRAY) != last_array)) |-> cmp_idle);
+
+  // ------------------------------------------------------------- packing
+  // The difference is rebuilt from the read register, and the kept bytes
+  // must be its first KEEP failing bytes in ascending order.
+  localparam int BYTES = (WORD_BITS + 7) / 8;
+
+  logic [        BYTES*8-1:0] model_diff;
+  logic [         KEEP*8-1:0] model_bytes;
+  logic [KEEP*INDEX_BITS-1:0] model_groups;
+  logic                       model_over;
+  int                         failing_bytes;
+
+  always_comb begin
+    model_diff = '0;
+    for (int i = 0; i < WORD_BITS; i++) begin
+      int limit = 0;
+      for (int m = 0; m < MEMORIES; m++) begin
+        if (read_select[m]) begin
+          limit = read_spare_col ? int'(MEM_SPARE_COLS[4*m+:4]) : int'(MEM_WIDTH[8*m+:8]);
+        end
+      end
+      model_diff[i] = read_read && i < limit &&
+          (read_data[i] != ((i % 2 == 1) ? read_expect_odd : read_expect_even));
+    end
+    model_bytes   = '0;
+    model_groups  = '0;
+    failing_bytes = 0;
+    for (int g = 0; g < BYTES; g++) begin
+      if (model_diff[g*8+:8] != 8'd0) begin
+        if (failing_bytes < KEEP) begin
+          model_bytes[failing_bytes*8+:8] = model_diff[g*8+:8];
+          model_groups[failing_bytes*INDEX_BITS+:INDEX_BITS] = INDEX_BITS'(g);
+        end
+        failing_bytes++;
+      end
+    end
+    model_over = failing_bytes > KEEP;
+  end
+
+  read_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> $onehot(read_select));
+
+  pack_matches_difference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> (pack_bytes == model_bytes && pack_groups == model_groups &&
+      pack_over == model_over && word_fail == (failing_bytes != 0) &&
+      spare_fail == model_diff[SPARE_COLS-1:0]));
+
+  // ------------------------------------------------------------- spare log
+  // A line follows its input while its open bit is set, which must be the
+  // inverse of its fail bit.
+  log_row_open_complement :
+  assert property (@(posedge clk) disable iff (!rst_n) log_row_open == ~log_row_fail);
+
+  log_col_open_complement :
+  assert property (@(posedge clk) disable iff (!rst_n) log_col_open == ~log_col_fail);
 
   // ------------------------------------------------------------- macro port
   one_memory_enabled :
@@ -204,40 +288,64 @@ module hb_cmp_checker #(
 endmodule
 
 bind hb_cmp hb_cmp_checker #(
-    .SPARE_COLS(SPARE_COLS),
-    .MEMORIES  (MEMORIES),
-    .MEM_BITS  (MEM_BITS),
-    .ROW_BITS  (ROW_BITS),
-    .COL_BITS  (COL_BITS),
-    .SKID_DEPTH(SKID_DEPTH),
-    .ENTRY_BITS(ENTRY_BITS)
+    .SPARE_ROWS    (SPARE_ROWS),
+    .SPARE_COLS    (SPARE_COLS),
+    .MEMORIES      (MEMORIES),
+    .MEM_BITS      (MEM_BITS),
+    .ROW_BITS      (ROW_BITS),
+    .COL_BITS      (COL_BITS),
+    .SKID_DEPTH    (SKID_DEPTH),
+    .ENTRY_BITS    (ENTRY_BITS),
+    .WORD_BITS     (WORD_BITS),
+    .KEEP          (KEEP),
+    .INDEX_BITS    (INDEX_BITS),
+    .MEM_WIDTH     (MEM_WIDTH),
+    .MEM_SPARE_COLS(MEM_SPARE_COLS)
 ) u_hb_cmp_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_op_valid     (s_op_valid),
-    .s_op_stall     (s_op_stall),
-    .s_op_write     (s_op_write),
-    .s_op_spare_row (s_op_spare_row),
-    .s_op_spare_col (s_op_spare_col),
-    .s_op_phase     (s_op_phase),
-    .s_op_memory    (s_op_memory),
-    .s_op_last      (s_op_last),
-    .m_mem_ce       (m_mem_ce),
-    .m_fw_valid     (m_fw_valid),
-    .m_fw_ready     (m_fw_ready),
-    .m_fw_row       (m_fw_row),
-    .m_fw_count     (m_fw_count),
-    .m_fw_cols      (m_fw_cols),
-    .m_fw_last      (m_fw_last),
-    .cmp_test_only  (cmp_test_only),
-    .cmp_flush      (cmp_flush),
-    .cmp_idle       (cmp_idle),
-    .cmp_stall_cycle(cmp_stall_cycle),
-    .skid_count     (skid_count),
-    .skid_reserved  (skid_reserved),
-    .skid_push      (word_push),
-    .skid_in        (entry_in),
-    .skid_valid     (entry_valid),
-    .skid_ready     (entry_ready),
-    .skid_out       (entry_out)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_op_valid      (s_op_valid),
+    .s_op_stall      (s_op_stall),
+    .s_op_write      (s_op_write),
+    .s_op_spare_row  (s_op_spare_row),
+    .s_op_spare_col  (s_op_spare_col),
+    .s_op_phase      (s_op_phase),
+    .s_op_memory     (s_op_memory),
+    .s_op_last       (s_op_last),
+    .m_mem_ce        (m_mem_ce),
+    .m_fw_valid      (m_fw_valid),
+    .m_fw_ready      (m_fw_ready),
+    .m_fw_row        (m_fw_row),
+    .m_fw_count      (m_fw_count),
+    .m_fw_cols       (m_fw_cols),
+    .m_fw_last       (m_fw_last),
+    .cmp_test_only   (cmp_test_only),
+    .cmp_flush       (cmp_flush),
+    .cmp_idle        (cmp_idle),
+    .cmp_stall_cycle (cmp_stall_cycle),
+    .skid_count      (skid_count),
+    .skid_reserved   (skid_reserved),
+    .skid_push       (word_push),
+    .skid_in         (entry_in),
+    .skid_valid      (entry_valid),
+    .skid_ready      (entry_ready),
+    .skid_out        (entry_out),
+    .skid_enable     (u_skid.write_enable_reg),
+    .skid_hold       (u_skid.write_hold_reg),
+    .log_row_fail    (log_row_fail),
+    .log_row_open    (u_log.row_open_reg),
+    .log_col_fail    (log_col_fail),
+    .log_col_open    (u_log.col_open_reg),
+    .read_valid      (read_valid),
+    .read_data       (read_data),
+    .read_read       (read_read),
+    .read_spare_col  (read_spare_col),
+    .read_select     (read_select),
+    .read_expect_even(read_expect_even),
+    .read_expect_odd (read_expect_odd),
+    .word_fail       (word_fail),
+    .spare_fail      (spare_fail),
+    .pack_bytes      (pack_bytes),
+    .pack_groups     (pack_groups),
+    .pack_over       (pack_over)
 );

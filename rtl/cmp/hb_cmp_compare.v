@@ -12,34 +12,34 @@ module hb_cmp_compare #(
     parameter         [MEMORIES*4-1:0] MEM_SPARE_COLS = {MEMORIES{4'd5}}
 ) (
     // read register stage
-    input  wire [       WORD_BITS-1:0] s_read_data,
-    input  wire                        s_read_read,
-    input  wire                        s_read_spare_col,
-    input  wire [        MEMORIES-1:0] s_read_select,
-    input  wire                        s_read_expect_even,
-    input  wire                        s_read_expect_odd,
+    input  wire [      WORD_BITS-1:0] s_read_data,
+    input  wire                       s_read_read,
+    input  wire                       s_read_spare_col,
+    input  wire [       MEMORIES-1:0] s_read_select,
+    input  wire                       s_read_expect_even,
+    input  wire                       s_read_expect_odd,
     // difference
-    output wire                        m_word_fail,
-    output wire [      SPARE_COLS-1:0] m_spare_fail,
+    output wire                       m_word_fail,
+    output wire [     SPARE_COLS-1:0] m_spare_fail,
     // packed difference
-    output wire [          KEEP*8-1:0] m_pack_bytes,
+    output wire [         KEEP*8-1:0] m_pack_bytes,
     output wire [KEEP*INDEX_BITS-1:0] m_pack_groups,
-    output wire                        m_pack_over
+    output wire                       m_pack_over
 );
 
   localparam integer GROUPS = (WORD_BITS + 7) / 8;
   localparam integer PAD_BITS = GROUPS * 8;
 
-  integer                        m;
-  integer                        i;
-  integer                        g;
-  integer                        s;
+  integer                 m;
+  integer                 i;
+  integer                 g;
+  integer                 s;
 
-  reg     [       WORD_BITS-1:0] width_mask;
-  reg     [       WORD_BITS-1:0] spare_mask;
-  reg     [       WORD_BITS-1:0] bit_mask;
-  reg     [        PAD_BITS-1:0] diff;
-  reg     [          GROUPS-1:0] group_any;
+  reg     [WORD_BITS-1:0] width_mask;
+  reg     [WORD_BITS-1:0] spare_mask;
+  reg     [WORD_BITS-1:0] bit_mask;
+  reg     [ PAD_BITS-1:0] diff;
+  reg     [   GROUPS-1:0] group_any;
 
   // ------------------------------------------------------------- masks
   always @* begin
@@ -76,11 +76,11 @@ module hb_cmp_compare #(
   // extraction needs. The count of failing bytes below a byte is kept as a
   // thermometer code (above[s] is set past s of them), so the running count
   // costs one AND-OR per byte and rank.
-  reg [           KEEP:0] above;
-  reg [           KEEP:0] above_next;
-  reg [           KEEP:0] reached;
+  reg [             KEEP:0] above;
+  reg [             KEEP:0] above_next;
+  reg [             KEEP:0] reached;
   reg [    GROUPS*KEEP-1:0] pick;
-  reg [          KEEP*8-1:0] bytes;
+  reg [         KEEP*8-1:0] bytes;
   reg [KEEP*INDEX_BITS-1:0] groups;
 
   always @* begin
@@ -103,8 +103,7 @@ module hb_cmp_compare #(
       for (s = 0; s < KEEP; s = s + 1) begin
         if (pick[g*KEEP+s]) begin
           bytes[s*8+:8] = bytes[s*8+:8] | diff[g*8+:8];
-          groups[s*INDEX_BITS+:INDEX_BITS] = groups[s*INDEX_BITS+:INDEX_BITS] |
-              g[INDEX_BITS-1:0];
+          groups[s*INDEX_BITS+:INDEX_BITS] = groups[s*INDEX_BITS+:INDEX_BITS] | g[INDEX_BITS-1:0];
         end
       end
     end

@@ -16,38 +16,38 @@ module hb_cmp_extract #(
     parameter         [MEMORIES*8-1:0] MEM_WIDTH      = {MEMORIES{8'd128}},
     parameter         [  MEMORIES-1:0] MEM_INTERLEAVE = {MEMORIES{1'b1}}
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           flush,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
     // words from the skid buffer
-    input  wire                           s_valid,
-    output wire                           s_ready,
-    input  wire [             KEEP*8-1:0] s_bytes,
-    input  wire [    KEEP*INDEX_BITS-1:0] s_groups,
-    input  wire                           s_over,
-    input  wire [           ROW_BITS-1:0] s_row,
-    input  wire [                    3:0] s_mux,
-    input  wire                           s_last,
+    input  wire                       s_valid,
+    output wire                       s_ready,
+    input  wire [         KEEP*8-1:0] s_bytes,
+    input  wire [KEEP*INDEX_BITS-1:0] s_groups,
+    input  wire                       s_over,
+    input  wire [       ROW_BITS-1:0] s_row,
+    input  wire [                3:0] s_mux,
+    input  wire                       s_last,
     // memory and phase of every word in flight
-    input  wire [           MEMORIES-1:0] phase_select,
-    input  wire                           phase_log,
+    input  wire [       MEMORIES-1:0] phase_select,
+    input  wire                       phase_log,
     // covered rows
-    input  wire [     SLOTS*ROW_BITS-1:0] cov_row,
-    input  wire [              SLOTS-1:0] cov_valid,
+    input  wire [ SLOTS*ROW_BITS-1:0] cov_row,
+    input  wire [          SLOTS-1:0] cov_valid,
     // two positions per step
-    output wire                           m_valid,
-    input  wire                           m_ready,
-    output wire                           m_finish,
-    output wire [         COUNT_BITS-1:0] m_pair,
-    output wire                           m_log,
-    output wire                           m_last,
-    output wire [         COUNT_BITS-1:0] m_count,
-    output wire [           ROW_BITS-1:0] m_row,
-    output wire [           POS_BITS-1:0] m_first,
-    output wire [           POS_BITS-1:0] m_second,
-    output wire [           COL_BITS-1:0] m_base,
-    output wire [                    2:0] m_shift,
-    output wire                           busy_next
+    output wire                       m_valid,
+    input  wire                       m_ready,
+    output wire                       m_finish,
+    output wire [     COUNT_BITS-1:0] m_pair,
+    output wire                       m_log,
+    output wire                       m_last,
+    output wire [     COUNT_BITS-1:0] m_count,
+    output wire [       ROW_BITS-1:0] m_row,
+    output wire [       POS_BITS-1:0] m_first,
+    output wire [       POS_BITS-1:0] m_second,
+    output wire [       COL_BITS-1:0] m_base,
+    output wire [                2:0] m_shift,
+    output wire                       busy_next
 );
 
   // ------------------------------------------------------------- geometry
@@ -64,26 +64,26 @@ module hb_cmp_extract #(
   localparam [COUNT_BITS-1:0] COUNT_LIMIT = LIMIT_VALUE[COUNT_BITS-1:0];
   localparam integer CAP_VALUE = (1 << COUNT_BITS) - 1;
 
-  integer                           g;
-  integer                           i;
-  integer                           k;
-  integer                           m;
-  integer                           step;
-  reg     [           POS_BITS-1:0] position_low;
-  reg     [           POS_BITS-1:0] position_high;
+  integer                       g;
+  integer                       i;
+  integer                       k;
+  integer                       m;
+  integer                       step;
+  reg     [       POS_BITS-1:0] position_low;
+  reg     [       POS_BITS-1:0] position_high;
 
   // ------------------------------------------------------------- registers
-  reg                               x_valid_reg;
-  reg                               x_valid_next;
-  reg     [          PACK_BITS-1:0] x_bits_reg;
-  reg     [          PACK_BITS-1:0] x_bits_next;
-  reg     [    KEEP*INDEX_BITS-1:0] x_groups_reg;
-  reg     [         COUNT_BITS-1:0] x_count_reg;
-  reg     [         COUNT_BITS-1:0] x_pair_reg;
-  reg     [         COUNT_BITS-1:0] x_pair_next;
-  reg     [           ROW_BITS-1:0] x_row_reg;
-  reg     [                    3:0] x_mux_reg;
-  reg                               x_last_reg;
+  reg                           x_valid_reg;
+  reg                           x_valid_next;
+  reg     [      PACK_BITS-1:0] x_bits_reg;
+  reg     [      PACK_BITS-1:0] x_bits_next;
+  reg     [KEEP*INDEX_BITS-1:0] x_groups_reg;
+  reg     [     COUNT_BITS-1:0] x_count_reg;
+  reg     [     COUNT_BITS-1:0] x_pair_reg;
+  reg     [     COUNT_BITS-1:0] x_pair_next;
+  reg     [       ROW_BITS-1:0] x_row_reg;
+  reg     [                3:0] x_mux_reg;
+  reg                           x_last_reg;
 
   // ------------------------------------------------------------- count
   // The incoming bytes are counted as they load, by a carry-save tree that
@@ -208,10 +208,10 @@ module hb_cmp_extract #(
   reg [            KEEP-1:0] below_two;
   reg [KEEP*GROUP_INDEX-1:0] lowest;
   reg [KEEP*GROUP_INDEX-1:0] next_lowest;
-  reg                          seen_one;
-  reg                          seen_two;
-  reg [          POS_BITS-1:0] position_first;
-  reg [          POS_BITS-1:0] position_second;
+  reg                        seen_one;
+  reg                        seen_two;
+  reg [        POS_BITS-1:0] position_first;
+  reg [        POS_BITS-1:0] position_second;
 
   // A kept byte holds bits 8b to 8b+7 of the word, where b is its byte index.
   function [POS_BITS-1:0] position(input [INDEX_BITS-1:0] index, input [GROUP_INDEX-1:0] bit_index);
@@ -270,10 +270,10 @@ module hb_cmp_extract #(
     position_first  = {POS_BITS{1'b0}};
     position_second = {POS_BITS{1'b0}};
     for (g = 0; g < KEEP; g = g + 1) begin
-      position_low = position(x_groups_reg[g*INDEX_BITS+:INDEX_BITS],
-                              lowest[g*GROUP_INDEX+:GROUP_INDEX]);
-      position_high = position(x_groups_reg[g*INDEX_BITS+:INDEX_BITS],
-                               next_lowest[g*GROUP_INDEX+:GROUP_INDEX]);
+      position_low =
+          position(x_groups_reg[g*INDEX_BITS+:INDEX_BITS], lowest[g*GROUP_INDEX+:GROUP_INDEX]);
+      position_high =
+          position(x_groups_reg[g*INDEX_BITS+:INDEX_BITS], next_lowest[g*GROUP_INDEX+:GROUP_INDEX]);
       if (!below_one[g]) begin
         clear[g*GROUP_BITS+:GROUP_BITS] = first[g*GROUP_BITS+:GROUP_BITS] |
             second[g*GROUP_BITS+:GROUP_BITS];
@@ -361,8 +361,8 @@ module hb_cmp_extract #(
     end else if (done) begin
       x_valid_next = 1'b0;
     end else if (advance) begin
-      x_bits_next  = x_bits_reg & ~clear;
-      x_pair_next  = pair_after;
+      x_bits_next = x_bits_reg & ~clear;
+      x_pair_next = pair_after;
     end
     if (flush) begin
       x_valid_next = 1'b0;
@@ -378,8 +378,8 @@ module hb_cmp_extract #(
   end
 
   always @(posedge clk) begin
-    x_bits_reg  <= x_bits_next;
-    x_pair_reg  <= x_pair_next;
+    x_bits_reg <= x_bits_next;
+    x_pair_reg <= x_pair_next;
     if (load) begin
       x_groups_reg <= s_groups;
       x_count_reg  <= count;

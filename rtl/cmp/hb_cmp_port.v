@@ -248,6 +248,9 @@ module hb_cmp_port #(
   // so it follows the memory of the phase.
   always @(posedge clk) begin
     delay2_select_reg <= delay2_select_next;
+  end
+
+  always @(posedge clk) begin
     delay1_tag_reg <= port_tag;
     delay2_tag_reg <= delay1_tag_reg;
     read_tag_reg   <= delay2_tag_reg;
