@@ -358,16 +358,71 @@ spare phases of every memory.
 
 An operation transferred in cycle t is on the macro port in t+1, and its data
 is taken in t+3 and registered in t+4. The difference is formed from the read
-register in t+4 and goes straight into the skid buffer, or to extraction when
-the buffer is empty, and the fault word is offered in t+7 when it does not
-wait. The skid buffer holds five words, because when the stall is raised up to
-four reads are still in the port, macro and read stages, and one more is
+register in t+4 and packed. The packed word holds the first Sc bytes of the
+word that contain a failing bit, each with its byte index, and a flag that is
+set when more bytes fail. A word with at most Sc failing bits has every one of
+them in the kept bytes, and a word with the flag set has more than Sc failing
+bits. The packed word goes straight into the skid buffer, or to extraction
+when the buffer is empty, and the fault word is offered in t+7 when it does
+not wait.
+
+The skid buffer holds five words, because when the stall is raised up to four
+reads are still in the port, macro and read stages, and one more is
 transferred in that cycle. A claim counter raises the stall at five, so a
 stream of words that each need one extraction cycle stays at four and never
-stalls. The failing-bit count is formed as a word enters extraction. The
-buffer keeps neither the memory nor the phase of a word. hb_csr starts a phase
-only while ``cmp_idle`` is high, so every word in flight belongs to one memory
-and one phase.
+stalls. The failing-bit count is formed from the kept bytes as a word enters
+extraction. Every extraction step gives two positions, which are mapped to
+physical columns in the same cycle and placed in the slots of the fault word
+being assembled, and the assembled word moves to the fault-word register in
+the next cycle.
+
+The buffer keeps neither the memory nor the phase of a word. hb_csr starts a
+phase only while ``cmp_idle`` is high, so every word in flight belongs to one
+memory and one phase, and the memory is held once at the port.
+
+The storage of hb_cmp in the large build, 1,041 flops, is listed in this
+table.
+
+.. list-table:: hb_cmp storage, large build
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Contents
+   * - port stage
+     - 43
+     - macro enables, address, write data, tags and the memory of the phase
+   * - macro and read stages
+     - 69
+     - valid bit and tags (row, mux, expected data, kind) of three stages
+   * - read select
+     - 16
+     - one-hot memory select of the read data mux
+   * - read data
+     - 128
+     - selected read word
+   * - skid entries
+     - 5 x 76
+     - kept bytes (40), byte indices (20), flag, row, mux, end marker
+   * - skid control
+     - 33
+     - pointers, enables and holds, head selects, count, claims, stall
+   * - extraction
+     - 82
+     - bytes being cleared, byte indices, count, pair, row, mux, end marker,
+       valid bit
+   * - assembly
+     - 66
+     - mapped columns, count, row, end marker, log flag, valid bit
+   * - fault word
+     - 65
+     - fault-word register
+   * - spare log
+     - 155
+     - fail, open, multi and line bits of every spare line, crossing cells
+   * - status
+     - 4
+     - idle, failing word, stall cycle, phase of the words in flight
 
 2.3 hb_fc
 ---------

@@ -210,8 +210,8 @@ test-only mode.
 hb_cmp registers the operation onto the macro port, registers the selected
 read data two cycles later, compares it with the rebuilt expected word masked
 to the memory's width, and then extracts the failing bit positions and maps
-them to physical columns in separate stages. Extraction takes two failing bit
-positions per cycle.
+them to physical columns. Extraction takes two failing bit positions per
+cycle.
 
 A failing word of the array phase becomes one fault word: the row, the
 failing-bit count n saturated at Sc+1, and for n <= Sc every failing column in
