@@ -370,17 +370,18 @@ The skid buffer holds five words, because when the stall is raised up to four
 reads are still in the port, macro and read stages, and one more is
 transferred in that cycle. A claim counter raises the stall at five, so a
 stream of words that each need one extraction cycle stays at four and never
-stalls. The failing-bit count is formed from the kept bytes as a word enters
-extraction. Every extraction step gives two positions, which are mapped to
-physical columns in the same cycle and placed in the slots of the fault word
-being assembled, and the assembled word moves to the fault-word register in
-the next cycle.
+stalls. The failing-bit count is formed from the kept bytes in the first
+extraction cycle of a word, which keeps the count off the compare path, and
+is held for its later steps. Every extraction step gives two positions, which
+are mapped to physical columns in the same cycle and placed in the slots of
+the fault word being assembled, and the assembled word moves to the
+fault-word register in the next cycle.
 
 The buffer keeps neither the memory nor the phase of a word. hb_csr starts a
 phase only while ``cmp_idle`` is high, so every word in flight belongs to one
 memory and one phase, and the memory is held once at the port.
 
-The storage of hb_cmp in the large build, 1,041 flops, is listed in this
+The storage of hb_cmp in the large build, 1,042 flops, is listed in this
 table.
 
 .. list-table:: hb_cmp storage, large build
@@ -408,9 +409,9 @@ table.
      - 33
      - pointers, enables and holds, head selects, count, claims, stall
    * - extraction
-     - 82
-     - bytes being cleared, byte indices, count, pair, row, mux, end marker,
-       valid bit
+     - 83
+     - bytes being cleared, byte indices, flag, count, pair, row, mux, end
+       marker, valid bit
    * - assembly
      - 66
      - mapped columns, count, row, end marker, log flag, valid bit

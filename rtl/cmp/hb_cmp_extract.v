@@ -79,6 +79,8 @@ module hb_cmp_extract #(
   reg     [      PACK_BITS-1:0] x_bits_next;
   reg     [KEEP*INDEX_BITS-1:0] x_groups_reg;
   reg     [     COUNT_BITS-1:0] x_count_reg;
+  reg                           x_over_reg;
+  wire    [     COUNT_BITS-1:0] x_count;
   reg     [     COUNT_BITS-1:0] x_pair_reg;
   reg     [     COUNT_BITS-1:0] x_pair_next;
   reg     [       ROW_BITS-1:0] x_row_reg;
@@ -86,12 +88,14 @@ module hb_cmp_extract #(
   reg                           x_last_reg;
 
   // ------------------------------------------------------------- count
-  // The incoming bytes are counted as they load, by a carry-save tree that
-  // reduces its bits three numbers to two per layer. A number is COUNT_BITS
-  // wide with a sticky overflow bit on top, which collects every carry out
-  // of the top position, so the tree gives min(n, Sc+1) after one final
-  // add and clamp. A word with more failing bytes than were kept has more
-  // than Sc failing bits.
+  // The bytes are counted in the first extraction cycle of a word, before any
+  // is cleared, and the count is kept for its later steps. Counting there
+  // rather than on the way in keeps the tree off the compare path. The tree
+  // is carry-save and reduces its bits three numbers to two per layer. A
+  // number is COUNT_BITS wide with a sticky overflow bit on top, which
+  // collects every carry out of the top position, so the tree gives
+  // min(n, Sc+1) after one final add and clamp. A word with more failing
+  // bytes than were kept has more than Sc failing bits.
   function integer layer_size(input integer inputs, input integer layer);
     integer size;
     integer l;
@@ -147,7 +151,7 @@ module hb_cmp_extract #(
   genvar n;
   generate
     for (n = 0; n < PACK_BITS; n = n + 1) begin : g_bit
-      assign numbers[n*NUMBER_BITS+:NUMBER_BITS] = {{(NUMBER_BITS - 1) {1'b0}}, s_bytes[n]};
+      assign numbers[n*NUMBER_BITS+:NUMBER_BITS] = {{(NUMBER_BITS - 1) {1'b0}}, x_bits_reg[n]};
     end
 
     for (layer = 1; layer <= LAYERS; layer = layer + 1) begin : g_layer
@@ -185,7 +189,7 @@ module hb_cmp_extract #(
 
   assign number_a = numbers[LAST_BASE*NUMBER_BITS+:NUMBER_BITS];
   assign total = {1'b0, number_a[COUNT_BITS-1:0]} + {1'b0, number_b[COUNT_BITS-1:0]};
-  assign over = s_over | number_a[COUNT_BITS] | number_b[COUNT_BITS] | total[COUNT_BITS];
+  assign over = x_over_reg | number_a[COUNT_BITS] | number_b[COUNT_BITS] | total[COUNT_BITS];
 
   generate
     if (LIMIT_VALUE < CAP_VALUE) begin : g_clamp
@@ -195,6 +199,8 @@ module hb_cmp_extract #(
       assign count = over ? COUNT_CAP : total[COUNT_BITS-1:0];
     end
   endgenerate
+
+  assign x_count = (x_pair_reg == {COUNT_BITS{1'b0}}) ? count : x_count_reg;
 
   // ------------------------------------------------------------- lowest two
   reg [       PACK_BITS-1:0] first;
@@ -341,8 +347,8 @@ module hb_cmp_extract #(
   // Positions leave in pairs, so a word has given 2 * pair_after of them
   // once this step is done.
   wire [COUNT_BITS-1:0] pair_after = x_pair_reg + PAIR_STEP;
-  wire one_cycle = phase_log | covered | (x_count_reg <= COUNT_PAIR) | (x_count_reg > COUNT_SPARE);
-  wire finishing = one_cycle | ({pair_after, 1'b0} >= {1'b0, x_count_reg});
+  wire one_cycle = phase_log | covered | (x_count <= COUNT_PAIR) | (x_count > COUNT_SPARE);
+  wire finishing = one_cycle | ({pair_after, 1'b0} >= {1'b0, x_count});
   wire drop = x_valid_reg & covered & ~x_last_reg;
   wire advance = x_valid_reg & ~drop & m_ready;
   wire done = drop | (advance & finishing);
@@ -378,11 +384,12 @@ module hb_cmp_extract #(
   end
 
   always @(posedge clk) begin
-    x_bits_reg <= x_bits_next;
-    x_pair_reg <= x_pair_next;
+    x_bits_reg  <= x_bits_next;
+    x_pair_reg  <= x_pair_next;
+    x_count_reg <= x_count;
     if (load) begin
       x_groups_reg <= s_groups;
-      x_count_reg  <= count;
+      x_over_reg   <= s_over;
       x_row_reg    <= s_row;
       x_mux_reg    <= s_mux;
       x_last_reg   <= s_last;
@@ -395,7 +402,7 @@ module hb_cmp_extract #(
   assign m_pair    = x_pair_reg;
   assign m_log     = phase_log;
   assign m_last    = x_last_reg;
-  assign m_count   = covered ? {COUNT_BITS{1'b0}} : x_count_reg;
+  assign m_count   = covered ? {COUNT_BITS{1'b0}} : x_count;
   assign m_row     = x_row_reg;
   assign m_first   = position_first;
   assign m_second  = position_second;
