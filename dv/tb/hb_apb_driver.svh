@@ -13,8 +13,8 @@ localparam bit [11:0] REG_FUSE_TIMING = 12'h018;
 localparam bit [11:0] REG_FUSE_STATUS = 12'h01C;
 localparam bit [11:0] REG_LATENCY     = 12'h020;
 localparam bit [11:0] REG_STALLS      = 12'h024;
+localparam bit [11:0] REG_FAILS       = 12'h028;
 localparam bit [11:0] REG_RESULT      = 12'h040;
-localparam bit [11:0] REG_FAILS       = 12'h080;
 localparam bit [11:0] REG_MCODE       = 12'h100;
 
 // ------------------------------------------------------------- field values
@@ -30,6 +30,29 @@ localparam bit [31:0] IRQ_DONE       = 32'h1;
 localparam bit [31:0] IRQ_ERROR      = 32'h2;
 localparam bit [31:0] IRQ_REFUSED    = 32'h4;
 localparam bit [31:0] IRQ_READY      = 32'h8;
+localparam bit [31:0] RESULT_FIELDS  = 32'h000F_7777;
+localparam bit [31:0] FAILS_LIMIT    = 32'h00FF_FFFF;
+
+// RESULT[m] fields
+function automatic int result_state(bit [31:0] result);
+  return int'(result[2:0]);
+endfunction
+
+function automatic int result_reason(bit [31:0] result);
+  return int'(result[6:4]);
+endfunction
+
+function automatic int result_rows(bit [31:0] result);
+  return int'(result[10:8]);
+endfunction
+
+function automatic int result_cols(bit [31:0] result);
+  return int'(result[14:12]);
+endfunction
+
+function automatic int result_unfused(bit [31:0] result);
+  return int'(result[19:16]);
+endfunction
 
 class hb_apb_driver;
   virtual hb_tb_if vif;

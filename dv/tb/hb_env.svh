@@ -239,8 +239,9 @@ class hb_env;
         if (e < build.sr_m[m]) rows_used++;
         else cols_used++;
       end
-    void'(sb.compare(result[11:8], rows_used, $sformatf("RESULT[%0d].ROWS", m)));
-    void'(sb.compare(result[15:12], cols_used, $sformatf("RESULT[%0d].COLS", m)));
+    void'(sb.compare(result_rows(result), rows_used, $sformatf("RESULT[%0d].ROWS", m)));
+    void'(sb.compare(result_cols(result), cols_used, $sformatf("RESULT[%0d].COLS", m)));
+    void'(sb.compare(result & ~RESULT_FIELDS, 0, $sformatf("RESULT[%0d] unlisted bits", m)));
     if (!fuse_prog)
       void'(sb.compare(result[19:16], unfused(m), $sformatf("RESULT[%0d].UNFUSED", m)));
     check_distinct(m);

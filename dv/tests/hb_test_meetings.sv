@@ -260,11 +260,8 @@ class hb_test_meetings extends hb_test_periphery;
     env.write_reg(REG_IRQ_ENABLE, 32'h0);
 
     // Every register reads while busy.
-    for (int word = 0; word < 10; word++) env.read_reg(12'(4 * word), data);
-    for (int k = 0; k < env.build.memories; k++) begin
-      env.read_reg(REG_RESULT + 12'(4 * k), data);
-      env.read_reg(REG_FAILS + 12'(4 * k), data);
-    end
+    for (int word = 0; word <= 10; word++) env.read_reg(12'(4 * word), data);
+    for (int k = 0; k < env.build.memories; k++) env.read_reg(REG_RESULT + 12'(4 * k), data);
     for (int e = 0; e < 16; e++) env.read_reg(REG_MCODE + 12'(4 * e), data);
     env.read_reg(REG_STATUS, status);
     void'(env.sb.compare(status[2:0], 3'b001, "session still busy after the reads"));

@@ -25,11 +25,11 @@ class hb_test_reg_access extends hb_test_periphery;
     end
   endfunction
 
+  // Register map of the interface, section 3
   function bit mapped(bit [11:0] address);
     int word = address >> 2;
-    if (word <= 9) return 1;
+    if (word <= 10) return 1;
     if (word >= 16 && word < 16 + env.build.memories) return 1;
-    if (word >= 32 && word < 32 + env.build.memories) return 1;
     return word >= 64 && word < 80;
   endfunction
 
@@ -140,18 +140,15 @@ class hb_test_reg_access extends hb_test_periphery;
     srams[m].stuck_at(AREA_MAIN, row[1], col[2], 1'b1);
     env.start_session(1 << m, 1'b0, 1'b1);
     wait_idle(status);
-    env.read_reg(REG_FAILS + 12'(4 * m), data);
+    env.read_reg(REG_FAILS, data);
     void'(env.sb.check(data != 0, "FAILS nonzero before the read-only checks"));
     env.run_session(1 << m, 1'b1, status);
     env.check_memory(m, state, status, 1'b1);
     expect_state(state, RES_REPAIRED, "repair before the read-only checks");
     env.check_fuse(env.unfused_total() > 0);
 
-    readonly = '{REG_STATUS, REG_FUSE_STATUS, REG_LATENCY, REG_STALLS};
-    for (int k = 0; k < env.build.memories; k++) begin
-      readonly.push_back(REG_RESULT + 12'(4 * k));
-      readonly.push_back(REG_FAILS + 12'(4 * k));
-    end
+    readonly = '{REG_STATUS, REG_FUSE_STATUS, REG_LATENCY, REG_STALLS, REG_FAILS};
+    for (int k = 0; k < env.build.memories; k++) readonly.push_back(REG_RESULT + 12'(4 * k));
     snapshot_rw();
     foreach (readonly[k]) begin
       env.read_reg(readonly[k], previous_value);

@@ -56,10 +56,8 @@ class hb_test_registers extends hb_test_base;
     env.expect_reg(REG_FUSE_STATUS, 32'h0, 32'h0000_00F7);
     env.expect_reg(REG_LATENCY, 32'h0);
     env.expect_reg(REG_STALLS, 32'h0);
-    for (int m = 0; m < env.build.memories; m++) begin
-      env.expect_reg(REG_RESULT + 12'(4 * m), 32'h0);
-      env.expect_reg(REG_FAILS + 12'(4 * m), 32'h0);
-    end
+    env.expect_reg(REG_FAILS, 32'h0);
+    for (int m = 0; m < env.build.memories; m++) env.expect_reg(REG_RESULT + 12'(4 * m), 32'h0);
     for (int e = 0; e < 16; e++) env.expect_reg(REG_MCODE + 12'(4 * e), e < 6 ? mcode_reset[e] : 32'h0);
     void'(env.sb.check(env.vif.irq === 1'b0, "irq low with every enable clear"));
 
@@ -100,8 +98,19 @@ class hb_test_registers extends hb_test_base;
     env.write_reg(REG_STATUS, 32'hF, 1'b1);
     env.write_reg(REG_RESULT, 32'h7, 1'b1);
     env.expect_reg(REG_RESULT, 32'h0);
-    env.read_reg(12'h028, data, 1'b1);
+    env.write_reg(REG_FAILS, 32'h00FF_FFFF, 1'b1);
+    env.expect_reg(REG_FAILS, 32'h0);
+    env.read_reg(12'h02C, data, 1'b1);
     void'(env.sb.compare(data, 32'h0, "refused read returns zero"));
+
+    // The old per-memory FAILS block at 0x080 to 0x0BC is unmapped.
+    for (int m = 0; m < 16; m++) begin
+      env.read_reg(12'h080 + 12'(4 * m), data, 1'b1);
+      void'(env.sb.compare(data, 32'h0, $sformatf("refused read of 0x%03h returns zero",
+                                                  12'h080 + 12'(4 * m))));
+      env.write_reg(12'h080 + 12'(4 * m), 32'hFFFF_FFFF, 1'b1);
+    end
+    env.expect_reg(REG_FAILS, 32'h0);
     env.read_reg(REG_RESULT + 12'(4 * env.build.memories), data, env.build.memories < 16);
     env.write_reg(12'h200, 32'h1, 1'b1);
 

@@ -15,6 +15,7 @@ class hb_test_test_only extends hb_test_base;
     bit [31:0] status;
     bit [31:0] result;
     bit [31:0] fails;
+    int        total = 0;
 
     bring_up();
     pick_cells(m, 3, row, col);
@@ -36,13 +37,15 @@ class hb_test_test_only extends hb_test_base;
       void'(env.sb.compare(srams[memory].reads, 5 * env.build.rows[memory] * env.build.cm[memory],
                            $sformatf("memory %0d array reads", memory)));
       env.read_reg(REG_RESULT + 12'(4 * memory), result);
-      env.read_reg(REG_FAILS + 12'(4 * memory), fails);
       void'(env.sb.compare(result[2:0], words > 0 ? RES_FAILED : RES_PASS,
                            $sformatf("RESULT[%0d].STATE", memory)));
-      void'(env.sb.compare(fails, words, $sformatf("FAILS[%0d]", memory)));
+      total += words;
       void'(env.sb.check(env.same_bits(srams[memory].shift_reg, env.chain_before[memory]),
                          $sformatf("memory %0d chain unchanged", memory)));
     end
+    // FAILS counts the failing array words of both enabled memories.
+    env.read_reg(REG_FAILS, fails);
+    void'(env.sb.compare(fails, total, "FAILS"));
     void'(env.sb.check(srams[m].fails.size() > 0, "faulty memory failed"));
     void'(env.sb.compare(fuse.pulses, 0, "no fuse pulse in test-only mode"));
   endtask

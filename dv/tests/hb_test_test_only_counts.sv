@@ -54,15 +54,24 @@ class hb_test_test_only_counts extends hb_test_periphery;
     end
   endfunction
 
-  // Counts against the model and the hand-worked value.
+  // FAILS of the session, saturating at its field limit
+  function bit [31:0] saturated(longint count);
+    return count > FAILS_LIMIT ? FAILS_LIMIT : 32'(count);
+  endfunction
+
+  // Counts against the model and the hand-worked value. FAILS holds the sum
+  // over the enabled memories.
   task check_counts(int mask, string when);
+    bit [31:0] fails;
+    longint    model_total = 0;
+    longint    hand_total = 0;
     for (int k = 0; k < env.build.memories; k++) begin
       bit [31:0]    result;
-      bit [31:0]    fails;
       hb_ref_pkg::hb_ref_memory model = new(env.ref_config(), k);
       int           array_fails = 0;
       if (!mask[k]) begin
-        env.expect_reg(REG_FAILS + 12'(4 * k), 32'h0);
+        void'(env.sb.compare(srams[k].reads + srams[k].writes, 0,
+                             $sformatf("%s: operations on disabled memory %0d", when, k)));
         continue;
       end
       foreach (srams[k].fails[f])
@@ -78,14 +87,18 @@ class hb_test_test_only_counts extends hb_test_periphery;
       void'(env.sb.compare(srams[k].writes, 5 * env.build.rows[k] * env.build.cm[k],
                            $sformatf("%s: memory %0d array writes", when, k)));
       env.read_reg(REG_RESULT + 12'(4 * k), result);
-      env.read_reg(REG_FAILS + 12'(4 * k), fails);
-      void'(env.sb.compare(fails, model.failing_words, $sformatf("%s: FAILS[%0d] against the model",
-                                                                 when, k)));
-      void'(env.sb.compare(fails, hand[k], $sformatf("%s: FAILS[%0d] against the hand count", when,
-                                                     k)));
+      void'(env.sb.compare(model.failing_words, hand[k],
+                           $sformatf("%s: memory %0d model count against the hand count", when, k)));
+      model_total += model.failing_words;
+      hand_total += hand[k];
       void'(env.sb.compare(result[2:0], model.state, $sformatf("%s: RESULT[%0d].STATE", when, k)));
       void'(env.sb.compare(result[6:4], 0, $sformatf("%s: RESULT[%0d].REASON", when, k)));
     end
+    env.read_reg(REG_FAILS, fails);
+    void'(env.sb.compare(fails, saturated(model_total), $sformatf("%s: FAILS against the model",
+                                                                  when)));
+    void'(env.sb.compare(fails, saturated(hand_total), $sformatf("%s: FAILS against the hand count",
+                                                                 when)));
   endtask
 
   task body();
@@ -171,24 +184,28 @@ class hb_test_test_only_counts extends hb_test_periphery;
     stuck_word(clean, rows[0], 0, '{0, 1}, 1'b1, 1);
     stuck_word(clean, rows[1], srams[clean].cm - 1, '{2}, 1'b0, 1);
     stuck_word(clean, rows[2], 1, '{0, srams[clean].width - 1}, 1'b0, 1);
-    mask = (1 << clean) | (1 << m);
+
+    // A second failing memory in the same session, so that FAILS must add
+    // the counts of both.
+    free_rows(spare_only, 1, rows);
+    stuck_word(spare_only, rows[0], srams[spare_only].cm / 2, '{1}, 1'b1, 1);
+    mask = (1 << clean) | (1 << m) | (1 << spare_only);
     save_chains(saved);
     start_timed(mask, CTRL_TEST_ONLY);
     wait_idle(status);
     void'(env.sb.check(!status[2], "no ERROR in the checkerboard test-only session"));
     check_counts(mask, "checkerboard, column-fast");
     expect_result(clean, RES_FAILED, "checkerboard test-only");
+    expect_result(spare_only, RES_FAILED, "second failing memory in test-only mode");
     expect_result(m, RES_PASS, "repaired memory in test-only mode");
     env.expect_reg(REG_STALLS, 32'h0);
     expect_chains(saved, "second test-only session");
-    for (int k = 0; k < env.build.memories; k++)
-      if (!mask[k]) env.expect_reg(REG_FAILS + 12'(4 * k), 32'h0);
     env.options = 3'b000;
 
     // FAILS is cleared by START of a normal session too.
     env.run_session(1 << spare_only, 1'b0, status);
     env.check_memory(spare_only, state, status);
-    for (int k = 0; k < env.build.memories; k++) env.expect_reg(REG_FAILS + 12'(4 * k), 32'h0);
+    env.expect_reg(REG_FAILS, 32'h0);
     env.read_reg(REG_STATUS, data);
     void'(env.sb.compare(data[1:0], 2'b10, "STATUS after the last session"));
   endtask
