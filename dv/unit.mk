@@ -5,7 +5,7 @@
 UNIT_VERILATOR ?= verilator
 UNIT_JOBS      ?= 4
 
-UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
               -Irtl/include -Idv/model -Idv/unit -j $(UNIT_JOBS) --top-module tb_fc_ra
 
 UNIT_RTL  := -f rtl/hb_fc.f -f rtl/hb_ra.f

@@ -28,11 +28,16 @@ module hb_fuse_array
   bit                               seen_reset;
   hb_rng                            noise;
 
+  longint unsigned                  seed;
+
+  // Read data that is not yet valid is noise drawn from the test seed.
   initial begin
     previous_rst_n = 1'b1;
+    seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
     model = new(FUSE_BITS, ACCESS_CYCLES, PULSE_CYCLES);
     hb_tb_pkg::fuse = model;
-    noise = new(64'd7);
+    noise = new(seed * 64'd1000003 + 64'd7);
   end
 
   // cycles the current read has been held, this cycle included
