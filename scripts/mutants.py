@@ -14,8 +14,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-# Survivors still waiting for a test, each with its reason. They count as
-# failed but do not fail the run, like the known test failures.
+# Survivors still waiting for a test, each with its reason. They are counted
+# on their own line as known failures, like the listed test failures.
 OPEN = os.path.join(ROOT, "dv", "mutants_open.txt")
 WORK = os.path.join(ROOT, "build", "mutants")
 
@@ -454,7 +454,7 @@ def run(args):
     build_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
 
     # The baseline goes first in the queue and every verdict waits for it.
-    passed = failed = blocking = 0
+    passed = failed = waived_count = open_count = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         baseline = pool.submit(run_baseline,
                                sorted({row["test"] for row in picked
@@ -477,18 +477,22 @@ def run(args):
                   row["file"], line, row["test"], time.time() - started, note), flush=True)
             if status in ("killed", "proved"):
                 passed += 1
+            elif status == "survived" and row["waiver"]:
+                waived_count += 1
+            elif status == "survived" and row["id"] in known:
+                open_count += 1
             else:
                 failed += 1
-                blocking += not (status == "survived" and
-                                 (row["waiver"] or row["id"] in known))
 
     if not args.trial:
         write_table(TABLE, comments, rows)
     if len(waived) > WAIVER_LIMIT:
         print("mutants: %d waivers, at most %d allowed" % (len(waived), WAIVER_LIMIT))
-        blocking += 1
+        failed += 1
+    print("%d waived" % waived_count)
+    print("%d known failures" % open_count)
     print("%d passed, %d failed" % (passed, failed))
-    return 1 if blocking else 0
+    return 1 if failed else 0
 
 
 def main():

@@ -3,7 +3,8 @@
 # run_tests.sh : run the top-level tests on both builds
 # =============================================================================
 # Arguments are test:seed runs. Without arguments the list comes from
-# dv/tests.mk.
+# dv/tests.mk. TB_DIR names the build folder (build, or build/cover for the
+# covergroup build, TB_COVER=1, whose runs each write a coverage file).
 
 set -u
 cd "$(dirname "$0")/.."
@@ -15,7 +16,12 @@ fi
 
 known_file=dv/known_failures.txt
 jobs=${TB_RUN_JOBS:-$(nproc)}
-mkdir -p build/tb_large/logs build/tb_small/logs
+dir=${TB_DIR:-build}
+cover=${TB_COVER:-0}
+mkdir -p "$dir/tb_large/logs" "$dir/tb_small/logs" build/tb_large/logs
+if [ "$cover" = 1 ]; then
+  mkdir -p "$dir/tb_large/cov" "$dir/tb_small/cov"
+fi
 
 # --------------------------------------------------------------- job list
 commands=()
@@ -25,10 +31,17 @@ for build in large small; do
   for run in "${runs[@]}"; do
     name=${run%%:*}
     seed=${run##*:}
-    log=build/tb_${build}/logs/${name}_${seed}.log
+    log=$dir/tb_${build}/logs/${name}_${seed}.log
+    # Registers without a reset and the memory models start from values
+    # drawn from the test seed.
+    args="+TEST=${name} +SEED=${seed} +verilator+seed+${seed} +verilator+rand+reset+2"
+    if [ "$cover" = 1 ]; then
+      rm -f "$dir/tb_${build}/cov/${name}_${seed}.dat"
+      args="$args +verilator+coverage+file+$dir/tb_${build}/cov/${name}_${seed}.dat"
+    fi
     labels+=("${build}/${name} seed=${seed}")
     logs+=("$log")
-    commands+=("build/tb_${build}/Vtb_${build} +TEST=${name} +SEED=${seed} +verilator+seed+${seed} +verilator+rand+reset+2 > ${log} 2>&1; echo \$? > ${log}.rc")
+    commands+=("$dir/tb_${build}/Vtb_${build} ${args} > ${log} 2>&1; echo \$? > ${log}.rc")
   done
 done
 labels+=("ref_selftest")
@@ -60,26 +73,31 @@ known_reason() {
   return 1
 }
 
+# A listed failure is counted on its own line, as neither a pass nor a
+# failure. A listed test that passes counts as passed.
 passed=0
 failed=0
-unexpected=0
+known=0
 for k in "${!labels[@]}"; do
   label=${labels[$k]}
   log=${logs[$k]}
   rc=$(cat "$log.rc" 2>/dev/null || echo 127)
   if [ "$rc" = 0 ] && grep -q '^PASS ' "$log" && ! grep -q '^FAIL' "$log"; then
-    echo "PASS $label"
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
     if reason=$(known_reason "$label"); then
-      echo "FAIL $label (known: $reason)"
+      echo "PASS $label (listed as known: $reason)"
     else
-      echo "FAIL $label (log $log)"
-      unexpected=$((unexpected + 1))
+      echo "PASS $label"
     fi
+    passed=$((passed + 1))
+  elif reason=$(known_reason "$label"); then
+    echo "KNOWN $label ($reason, log $log)"
+    known=$((known + 1))
+  else
+    echo "FAIL $label (log $log)"
+    failed=$((failed + 1))
   fi
 done
 
+echo "$known known failures"
 echo "$passed passed, $failed failed"
-[ "$unexpected" -eq 0 ]
+[ "$failed" -eq 0 ]
