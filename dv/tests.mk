@@ -5,8 +5,25 @@
 TB_VERILATOR ?= verilator
 TB_JOBS      ?= 4
 
-TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Every register without a reset starts from its own random value, drawn
+# from the run's +verilator+seed.
+TB_RANDOM := --x-assign unique --x-initial unique
+
+TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(TB_RANDOM) \
             -Irtl/include -Idv/tb -Idv/tests -Idv/model -j $(TB_JOBS)
+
+# ---------------------------------------------------------------- coverage
+# TB_COVER=1 builds into build/cover with the covergroups of dv/tb enabled,
+# and the runs write one coverage file each under build/cover/tb_*/cov.
+# TB_COVER_FLAGS can add Verilator's line and branch coverage.
+TB_COVER       ?= 0
+TB_COVER_FLAGS ?= --coverage-user
+ifeq ($(TB_COVER),1)
+TB_DIR   := build/cover
+TB_FLAGS += $(TB_COVER_FLAGS) +define+HB_COVER
+else
+TB_DIR   := build
+endif
 
 TB_MODEL  := dv/model/hb_ref_pkg.sv
 TB_COMMON := dv/tb/hb_tb_if.sv dv/tb/hb_tb_pkg.sv dv/tests/hb_tests_pkg.sv \
@@ -56,16 +73,16 @@ HB_TESTS += $(foreach list,$(sort $(wildcard dv/tests/*.runs)),$(shell sed -e 's
 # -------------------------------------------------------------------- builds
 # Each build removes its old binary first, so a failed build leaves none to
 # run and every test of that build fails.
-build/tb_large/Vtb_large: $(TB_DEPS)
-	@mkdir -p build/tb_large
+$(TB_DIR)/tb_large/Vtb_large: $(TB_DEPS)
+	@mkdir -p $(TB_DIR)/tb_large
 	@rm -f $@
-	$(TB_VERILATOR) $(TB_FLAGS) --top-module tb_large -Mdir build/tb_large \
+	$(TB_VERILATOR) $(TB_FLAGS) --top-module tb_large -Mdir $(TB_DIR)/tb_large \
 	    -f rtl/hb_bisr.f $(TB_MODEL) $(TB_COMMON) dv/tb/tb_large.sv $(TB_SVA)
 
-build/tb_small/Vtb_small: $(TB_DEPS)
-	@mkdir -p build/tb_small
+$(TB_DIR)/tb_small/Vtb_small: $(TB_DEPS)
+	@mkdir -p $(TB_DIR)/tb_small
 	@rm -f $@
-	$(TB_VERILATOR) $(TB_FLAGS) --top-module tb_small -Mdir build/tb_small \
+	$(TB_VERILATOR) $(TB_FLAGS) --top-module tb_small -Mdir $(TB_DIR)/tb_small \
 	    -f rtl/hb_bisr.f $(TB_MODEL) $(TB_COMMON) dv/tb/tb_small.sv $(TB_SVA)
 
 build/tb_large/ref/Vref_selftest: $(TB_MODEL) dv/tests/ref_selftest.sv
@@ -75,13 +92,13 @@ build/tb_large/ref/Vref_selftest: $(TB_MODEL) dv/tests/ref_selftest.sv
 	    $(TB_MODEL) dv/tests/ref_selftest.sv
 
 .PHONY: tb-test tb-build tb-list
-tb-build: build/tb_large/Vtb_large build/tb_small/Vtb_small build/tb_large/ref/Vref_selftest
+tb-build: $(TB_DIR)/tb_large/Vtb_large $(TB_DIR)/tb_small/Vtb_small build/tb_large/ref/Vref_selftest
 
 # A failed build still runs the script, which reports every missing binary
 # as a failed test.
 tb-test:
 	-$(MAKE) --no-print-directory tb-build
-	scripts/run_tests.sh $(HB_TESTS)
+	TB_DIR=$(TB_DIR) TB_COVER=$(TB_COVER) scripts/run_tests.sh $(HB_TESTS)
 
 tb-list:
 	@echo $(HB_TESTS)

@@ -33,10 +33,17 @@ function void predict(int m, output int state, output int reason, output bit aft
       READ_SPARE_ROW: model.spare_row_read(fail.row, fail.mux, fail.failing);
       READ_SPARE_COL: model.spare_col_read(fail.row, 1'b0, fail.failing);
       READ_CROSS:     model.spare_col_read(fail.row, 1'b1, fail.failing);
-      default:        model.array_read(fail.row, fail.mux, fail.failing);
+      default: begin
+        if (coverage != null) cover_word(model, fail);
+        model.array_read(fail.row, fail.mux, fail.failing);
+      end
     endcase
   end
   model.finish();
+  if (coverage != null) begin
+    if (!model.fc.words) coverage.seeded(model.fc);
+    coverage.result(model.state, model.reason);
+  end
   check_soundness(model);
 
   state  = model.state;
@@ -44,6 +51,27 @@ function void predict(int m, output int state, output int reason, output bit aft
   if (state == RES_REPAIRED)
     srams[m].encode(model.row_en, model.row_addr, model.col_en, model.col_addr, after);
   else after = chain_before[m];
+endfunction
+
+// Covergroup replay of one failing array word, checked against the model's
+// own step so that the rules it counts are the ones the model took.
+function void cover_word(hb_ref_memory model, hb_fail_t fail);
+  hb_ref_collector replayed;
+  hb_ref_collector expected;
+  int              cols[$];
+  if (!model.seeded) begin
+    model.seed();
+    coverage.seeded(model.fc);
+  end
+  for (int b = 0; b < model.cfg.width[model.memory]; b++)
+    if (fail.failing[b]) cols.push_back(model.cfg.column_of(model.memory, fail.mux, b));
+  if (cols.size() > model.Sc) cols.delete();
+  replayed = coverage.word(model.fc, fail.row, cols.size() == 0 ? model.Sc + 1 : cols.size(), cols);
+  expected = model.fc.copy();
+  expected.fault_word(fail.row, cols.size() == 0 ? model.Sc + 1 : cols.size(), cols);
+  void'(sb.check(replayed.diff(expected) == "", $sformatf(
+                 "covergroup replay of memory %0d row %0d agrees with the model: %s", model.memory,
+                 fail.row, replayed.diff(expected))));
 endfunction
 
 // Soundness rules and the optimal solver's verdict on the predicted result

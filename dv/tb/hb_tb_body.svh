@@ -88,6 +88,15 @@ hb_fuse_array #(
     .program_address(m_fuse_prog_addr)
 );
 
+// --------------------------------------------------------------- coverage
+`ifdef HB_COVER
+initial hb_tb_pkg::coverage = new();
+
+always @(posedge clk)
+  hb_tb_pkg::coverage.clock(rst_n, ready, tb_if.psel, tb_if.penable, tb_if.pready, tb_if.pwrite,
+                            tb_if.paddr, tb_if.pwdata, tb_if.prdata, tb_if.pslverr);
+`endif
+
 // --------------------------------------------------------------- test run
 initial begin
   static longint limit = 20000000;

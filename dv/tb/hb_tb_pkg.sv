@@ -28,6 +28,11 @@ package hb_tb_pkg;
   hb_fuse_model fuse;
 
   `include "hb_apb_driver.svh"
+  `include "hb_coverage.svh"
+
+  // Created by the testbench top in the covergroup build only
+  hb_coverage coverage;
+
   `include "hb_scoreboard.svh"
   `include "hb_env.svh"
 endpackage

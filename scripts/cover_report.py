@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cover_report.py : covergroup bins hit and holes per build
+# =============================================================================
+
+import argparse
+import collections
+import glob
+import os
+import re
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+
+# One coverage point per line: C '<key>' <count>, the key being fields
+# separated by \001, each a name and a value separated by \002.
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path, totals):
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = POINT.match(line)
+            if not match:
+                sys.exit("cover_report: %s:%d: unparsed line" % (path, number))
+            fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")
+                          if "\x02" in field)
+            if fields.get("t") != "covergroup":
+                continue
+            name = fields.get("h", "")
+            name = re.sub(r"^__vlAnonCG_", "", name)
+            totals[name] += int(match.group(2))
+
+
+def build_of(path):
+    match = re.search(r"tb_(\w+?)[/\\]", path)
+    return match.group(1) if match else "all"
+
+
+def read_exclusions():
+    rules = []
+    if not os.path.exists(EXCLUSIONS):
+        return rules
+    for number, line in enumerate(open(EXCLUSIONS), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 2)
+        if len(parts) < 3:
+            sys.exit("cover_report: %s:%d: build, bin and reason expected" % (EXCLUSIONS, number))
+        rules.append({"build": parts[0], "bin": parts[1], "reason": parts[2], "used": False})
+    return rules
+
+
+def excluded(rules, build, name):
+    for rule in rules:
+        if rule["build"] in ("*", build) and rule["bin"] == name:
+            rule["used"] = True
+            return rule["reason"]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Covergroup bins and holes of coverage data.")
+    parser.add_argument("paths", nargs="*", default=[os.path.join(ROOT, "build", "cover")],
+                        help="coverage data files, or folders searched for tb_*/cov/*.dat")
+    parser.add_argument("--holes", action="store_true", help="print only the holes")
+    args = parser.parse_args()
+
+    files = []
+    for path in args.paths:
+        if os.path.isdir(path):
+            files += sorted(glob.glob(os.path.join(path, "**", "*.dat"), recursive=True))
+        elif os.path.isfile(path):
+            files.append(path)
+        else:
+            sys.exit("cover_report: %s not found" % path)
+    if not files:
+        sys.exit("cover_report: no coverage data files found")
+
+    builds = collections.OrderedDict()
+    for path in files:
+        totals = builds.setdefault(build_of(path), collections.Counter())
+        read_points(path, totals)
+    if not any(builds.values()):
+        sys.exit("cover_report: the data files hold no covergroup bins")
+
+    rules = read_exclusions()
+    bins = hit = waived = holes = 0
+    for build, totals in builds.items():
+        print("== %s build (%d files)" % (build, sum(build_of(f) == build for f in files)))
+        for name in sorted(totals):
+            count = totals[name]
+            bins += 1
+            if count:
+                hit += 1
+                if not args.holes:
+                    print("  %-64s %8d" % (name, count))
+                continue
+            reason = excluded(rules, build, name)
+            if reason:
+                waived += 1
+                print("  %-64s excluded: %s" % (name, reason))
+            else:
+                holes += 1
+                print("  %-64s HOLE" % name)
+    for rule in rules:
+        if not rule["used"]:
+            print("cover_report: exclusion %s %s matches no hole" % (rule["build"], rule["bin"]))
+    print("covergroups: %d bins, %d hit, %d excluded, %d holes" % (bins, hit, waived, holes))
+    return 1 if holes else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
