@@ -14,6 +14,10 @@ class hb_env;
   bit              use_irq;
   bit [2:0]        options;
   longint          reload_cycles = -1;
+
+  // Reads and writes per address of the march program, March C- after reset
+  int              march_reads = 5;
+  int              march_writes = 5;
   int              free_header;
 
   // per memory, per entry: row entries then column entries
@@ -114,6 +118,8 @@ class hb_env;
     @(posedge vif.clk);
     #1 vif.rst_n = 1'b0;
     apb.idle();
+    march_reads  = 5;
+    march_writes = 5;
     if (randomize_chain) for (int m = 0; m < build.memories; m++) srams[m].randomize_chain();
     cycles(length);
     #1 vif.rst_n = 1'b1;
@@ -208,13 +214,15 @@ class hb_env;
                        "model state %0d reason %0d"}, m, srams[m].reads, srams[m].writes,
                       srams[m].fails.size(), result, state, reason));
 
-    // March C- reads and writes every address five times in each phase.
+    // The program (March C- unless loaded) runs over every address of each
+    // phase.
     if (state == RES_PASS || state == RES_REPAIRED) begin
       int addresses = build.rows[m] * build.cm[m];
       if (build.sr_m[m] > 0) addresses += build.sr_m[m] * build.cm[m];
       if (build.sc_m[m] > 0) addresses += build.rows[m] + build.sr_m[m];
-      void'(sb.compare(srams[m].reads, 5 * addresses, $sformatf("reads of memory %0d", m)));
-      void'(sb.compare(srams[m].writes, 5 * addresses, $sformatf("writes of memory %0d", m)));
+      void'(sb.compare(srams[m].reads, march_reads * addresses, $sformatf("reads of memory %0d", m)));
+      void'(sb.compare(srams[m].writes, march_writes * addresses,
+                       $sformatf("writes of memory %0d", m)));
     end
     for (int k = 0; k < build.memories; k++)
       if (k != m) void'(sb.compare(srams[k].reads + srams[k].writes, 0,

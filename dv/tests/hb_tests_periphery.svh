@@ -9,6 +9,8 @@
 `include "hb_test_abort_phases.sv"
 `include "hb_test_reset_phases.sv"
 `include "hb_test_test_only_counts.sv"
+`include "hb_test_march_program.sv"
+`include "hb_test_fuse_verify.sv"
 
 function automatic hb_test_base create_periphery(string name, hb_env env);
   case (name)
@@ -34,6 +36,14 @@ function automatic hb_test_base create_periphery(string name, hb_env env);
     end
     "test_only_counts": begin
       hb_test_test_only_counts test = new(env);
+      return test;
+    end
+    "march_program": begin
+      hb_test_march_program test = new(env);
+      return test;
+    end
+    "fuse_verify": begin
+      hb_test_fuse_verify test = new(env);
       return test;
     end
     default: return null;
