@@ -74,7 +74,8 @@ def main():
     files = []
     for path in args.paths:
         if os.path.isdir(path):
-            files += sorted(glob.glob(os.path.join(path, "**", "*.dat"), recursive=True))
+            found = sorted(glob.glob(os.path.join(path, "**", "cov", "*.dat"), recursive=True))
+            files += found or sorted(glob.glob(os.path.join(path, "*.dat")))
         elif os.path.isfile(path):
             files.append(path)
         else:

@@ -91,8 +91,24 @@ against the solver, and reruns the BIST with the repair applied. The tests
 cover single cells, lines, random patterns, spare and crossing-cell faults,
 incremental repair over several insertions with resets and reloads, fuse
 programming with aborts and resets, every register, abort and reset in every
-phase, and the review cases of `doc/design_review.rst`. Known failing tests
-are listed in `dv/known_failures.txt`, which is empty at present.
+phase, loaded march programs, a fuse verify error, and the review cases of
+`doc/design_review.rst`. Known failing tests are listed in
+`dv/known_failures.txt` and counted on their own line, as neither passed nor
+failed.
+
+Every test starts from random initial state. The builds use Verilator's
+`--x-assign unique` and `--x-initial unique`, each run passes
+`+verilator+rand+reset+2` and `+verilator+seed` with its test seed, and the
+macro and fuse models draw their contents and bus noise from the same seed.
+
+The covergroups of `dv/tb/hb_coverage.svh` sample the test plan's cover
+points from the register port (session options, march elements, result
+states and reasons, fuse outcomes, abort and reset in each phase) and from the
+reference model's collector (slot kinds, rules, allocations). They are built
+by `make tb-test TB_COVER=1`, which writes one data file per run under
+`build/cover`, and `scripts/cover_report.py` prints the hits of every bin and
+the holes. Holes that no test can reach are listed with their reasons in
+`dv/coverage_exclusions.txt`.
 
 ## Results
 
