@@ -30,7 +30,8 @@ localparam int LINE_FAILED    = 6;
 localparam int EVENT_ABORT = 0;
 localparam int EVENT_RESET = 1;
 
-// A STATUS read names the phase of an abort or reset only this many cycles.
+// A STATUS read names the phase of an abort or reset only this many cycles,
+// except fuse programming, which lasts while the fuse port is active.
 localparam int PHASE_WINDOW = 16;
 
 class hb_coverage;
@@ -58,6 +59,7 @@ class hb_coverage;
   bit [31:0] options;
   bit [31:0] status;
   longint    status_cycle;
+  longint    fuse_cycle;
   bit        busy;
   bit        previous_rst_n;
   longint    cycle;
@@ -192,9 +194,11 @@ class hb_coverage;
   // ----------------------------------------------------------- bus monitor
   // Called at every rising edge with the values before the edge. An APB
   // transfer completes at the edge that ends an access phase with PREADY.
-  function void clock(bit rst_n, bit ready, bit psel, bit penable, bit pready, bit pwrite,
-                      bit [11:0] paddr, bit [31:0] pwdata, bit [31:0] prdata, bit pslverr);
+  function void clock(bit rst_n, bit ready, bit fuse_active, bit psel, bit penable, bit pready,
+                      bit pwrite, bit [11:0] paddr, bit [31:0] pwdata, bit [31:0] prdata,
+                      bit pslverr);
     cycle++;
+    if (fuse_active) fuse_cycle = cycle;
     if (!rst_n) begin
       if (previous_rst_n) phase_event(EVENT_RESET);
       reset_shadows();
@@ -256,7 +260,9 @@ class hb_coverage;
   // The phase comes from a STATUS read of the running session a few cycles
   // earlier.
   function void phase_event(int kind_of_event);
-    if (status_cycle < 0 || cycle - status_cycle > PHASE_WINDOW || !status[0]) return;
+    bit programming = status[6:4] == 3'd7 && cycle - fuse_cycle <= PHASE_WINDOW;
+    if (status_cycle < 0 || !status[0]) return;
+    if (cycle - status_cycle > PHASE_WINDOW && !programming) return;
     event_kind = kind_of_event;
     phase      = status[6:4];
     cg_phase_event.sample();

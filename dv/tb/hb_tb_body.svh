@@ -93,8 +93,9 @@ hb_fuse_array #(
 initial hb_tb_pkg::coverage = new();
 
 always @(posedge clk)
-  hb_tb_pkg::coverage.clock(rst_n, ready, tb_if.psel, tb_if.penable, tb_if.pready, tb_if.pwrite,
-                            tb_if.paddr, tb_if.pwdata, tb_if.prdata, tb_if.pslverr);
+  hb_tb_pkg::coverage.clock(rst_n, ready, m_fuse_read || m_fuse_prog, tb_if.psel, tb_if.penable,
+                            tb_if.pready, tb_if.pwrite, tb_if.paddr, tb_if.pwdata, tb_if.prdata,
+                            tb_if.pslverr);
 `endif
 
 // --------------------------------------------------------------- test run

@@ -111,7 +111,7 @@ class hb_test_registers extends hb_test_base;
       env.write_reg(12'h080 + 12'(4 * m), 32'hFFFF_FFFF, 1'b1);
     end
     env.expect_reg(REG_FAILS, 32'h0);
-    env.read_reg(REG_RESULT + 12'(4 * env.build.memories), data, env.build.memories < 16);
+    env.read_reg(REG_RESULT + 12'(4 * env.build.memories), data, 1'b1);
     env.write_reg(12'h200, 32'h1, 1'b1);
 
     // ABORT while idle has no effect
