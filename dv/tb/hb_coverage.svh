@@ -64,8 +64,7 @@ class hb_coverage;
   bit        previous_rst_n;
   longint    cycle;
 
-  // Replays that disagreed with the model, reported by the environment
-  string     mismatches[$];
+  bit        trace;
 
   // --------------------------------------------------------------- session
   covergroup cg_session;
@@ -179,6 +178,7 @@ class hb_coverage;
     reset_shadows();
     previous_rst_n = 1'b1;
     status_cycle   = -1;
+    trace          = $test$plusargs("TRACE_COVER");
   endfunction
 
   // The reset values of the interface, section 3
@@ -313,6 +313,7 @@ class hb_coverage;
                                        RULE_EARLY_ROW, RULE_EARLY_COL};
     rule = step_rule;
     cg_rule.sample();
+    if (trace) $display("cover: rule %0d, %s", step_rule, new_state.to_string());
     cause = step_rule;
     for (int k = 0; k < new_state.slots; k++) begin
       int from = old_state.slot_kind[k];

@@ -11,6 +11,7 @@
 `include "hb_test_test_only_counts.sv"
 `include "hb_test_march_program.sv"
 `include "hb_test_fuse_verify.sv"
+`include "hb_test_fused_lines.sv"
 
 function automatic hb_test_base create_periphery(string name, hb_env env);
   case (name)
@@ -44,6 +45,10 @@ function automatic hb_test_base create_periphery(string name, hb_env env);
     end
     "fuse_verify": begin
       hb_test_fuse_verify test = new(env);
+      return test;
+    end
+    "fused_lines": begin
+      hb_test_fused_lines test = new(env);
       return test;
     end
     default: return null;
