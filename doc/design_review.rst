@@ -99,8 +99,10 @@ the specification now carries, and the test or run that covers it.
      - Finding the second failing bit of 128 and adding s x W for a 72-bit
        word does not fit one 2.22 ns stage.
      - Medium
-     - Extraction and column mapping are separate stages (specification 5.1).
-     - make synth: no negative setup slack at 2.222 ns before placement
+     - The compare result is packed into the failing bytes before the skid
+       buffer, so extraction searches 40 bits, and the column base is a
+       shift-add over each memory's constant width.
+     - make synth and make pnr: no negative setup slack at 2.222 ns
    * - 11
      - An equality matrix or word-tracking flops in the collector make its
        flop count differ from the closed form.
@@ -113,7 +115,7 @@ the specification now carries, and the test or run that covers it.
      - Medium
      - The expected word is rebuilt from address and background, and the
        budget is split again with the total under 30,000.
-     - make synth: cells per unit (hb_cmp 8,929; total 32,448, above the 30,000 target and listed as a known issue)
+     - make synth: cells per unit (hb_cmp 5,733; total 26,167 against the 30,000 target)
    * - 13
      - Two chained collector updates in one cycle take about 2.8 ns.
      - Medium

@@ -4,9 +4,9 @@
 
 # ------------------------------------------------------------------ settings
 # Every top-level and unit bench binary is built with these flags, so the
-# runs of make test leave the data that make coverage merges. Add
-# --coverage-user here for cover properties and covergroups.
-COVERAGE_FLAGS := --coverage-line dv/coverage.vlt
+# runs of make test leave the data that make coverage merges, covergroups
+# included.
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
 
 COVERAGE_DIR        := build/coverage
 COVERAGE_TARGET     := 90
@@ -85,4 +85,7 @@ coverage:
 	  > $(COVERAGE_DIR)/runs.txt; \
 	scripts/coverage_report.py --runs $(COVERAGE_DIR)/runs.txt --since $$start \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --known dv/known_failures.txt \
-	  --target $(COVERAGE_TARGET) --flags '$(COVERAGE_FLAGS)' --out $(COVERAGE_DIR)
+	  --target $(COVERAGE_TARGET) --flags '$(COVERAGE_FLAGS)' --out $(COVERAGE_DIR); \
+	status=$$?; \
+	scripts/cover_report.py --holes build/tb_large/coverage build/tb_small/coverage || status=1; \
+	exit $$status

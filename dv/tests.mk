@@ -5,8 +5,16 @@
 TB_VERILATOR ?= verilator
 TB_JOBS      ?= 4
 
-TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Every register without a reset starts from its own random value, drawn
+# from the run's +verilator+seed.
+TB_RANDOM := --x-assign unique --x-initial unique
+
+TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(TB_RANDOM) \
             -Irtl/include -Idv/tb -Idv/tests -Idv/model -j $(TB_JOBS)
+
+# The covergroups of dv/tb are part of every build, so make coverage reads
+# them from the data files of make test.
+TB_FLAGS += +define+HB_COVER
 
 TB_MODEL  := dv/model/hb_ref_pkg.sv
 TB_COMMON := dv/tb/hb_tb_if.sv dv/tb/hb_tb_pkg.sv dv/tests/hb_tests_pkg.sv \

@@ -3,7 +3,7 @@
 # run_tests.sh : run the top-level tests on both builds
 # =============================================================================
 # Arguments are test:seed runs. Without arguments the list comes from
-# dv/tests.mk.
+# dv/tests.mk. Each run writes its own coverage data file.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -19,7 +19,6 @@ mkdir -p build/tb_large/logs build/tb_small/logs build/tb_large/coverage build/t
 
 # --------------------------------------------------------------- job list
 commands=()
-data_files=()
 labels=()
 logs=()
 for build in large small; do
@@ -28,10 +27,14 @@ for build in large small; do
     seed=${run##*:}
     log=build/tb_${build}/logs/${name}_${seed}.log
     data=build/tb_${build}/coverage/${name}_${seed}.dat
+    rm -f "$data"
+    # Registers without a reset and the memory models start from values
+    # drawn from the test seed.
+    args="+TEST=${name} +SEED=${seed} +verilator+seed+${seed} +verilator+rand+reset+2"
+    args="$args +verilator+coverage+file+${data}"
     labels+=("${build}/${name} seed=${seed}")
     logs+=("$log")
-    data_files+=("$data")
-    commands+=("build/tb_${build}/Vtb_${build} +TEST=${name} +SEED=${seed} +verilator+seed+${seed} +verilator+rand+reset+2 +verilator+coverage+file+${data} > ${log} 2>&1; echo \$? > ${log}.rc")
+    commands+=("build/tb_${build}/Vtb_${build} ${args} > ${log} 2>&1; echo \$? > ${log}.rc")
   done
 done
 labels+=("ref_selftest")
@@ -39,7 +42,6 @@ logs+=("build/tb_large/logs/ref_selftest.log")
 commands+=("build/tb_large/ref/Vref_selftest > build/tb_large/logs/ref_selftest.log 2>&1; echo \$? > build/tb_large/logs/ref_selftest.log.rc")
 
 for log in "${logs[@]}"; do rm -f "$log" "$log.rc"; done
-rm -f "${data_files[@]}"
 printf '%s\0' "${commands[@]}" | xargs -0 -P "$jobs" -I{} bash -c '{}'
 
 # ----------------------------------------------------------------- verdicts
@@ -64,26 +66,31 @@ known_reason() {
   return 1
 }
 
+# A listed failure is counted on its own line, as neither a pass nor a
+# failure. A listed test that passes counts as passed.
 passed=0
 failed=0
-unexpected=0
+known=0
 for k in "${!labels[@]}"; do
   label=${labels[$k]}
   log=${logs[$k]}
   rc=$(cat "$log.rc" 2>/dev/null || echo 127)
   if [ "$rc" = 0 ] && grep -q '^PASS ' "$log" && ! grep -q '^FAIL' "$log"; then
-    echo "PASS $label"
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
     if reason=$(known_reason "$label"); then
-      echo "FAIL $label (known: $reason)"
+      echo "PASS $label (listed as known: $reason)"
     else
-      echo "FAIL $label (log $log)"
-      unexpected=$((unexpected + 1))
+      echo "PASS $label"
     fi
+    passed=$((passed + 1))
+  elif reason=$(known_reason "$label"); then
+    echo "KNOWN $label ($reason, log $log)"
+    known=$((known + 1))
+  else
+    echo "FAIL $label (log $log)"
+    failed=$((failed + 1))
   fi
 done
 
+echo "$known known failures"
 echo "$passed passed, $failed failed"
-[ "$unexpected" -eq 0 ]
+[ "$failed" -eq 0 ]
