@@ -173,14 +173,16 @@ module hb_cmp_port #(
   end
 
   // Address, data and tags load every cycle and are qualified by the enables
-  // and valid bits, so they carry no reset.
+  // and valid bits, so they carry no reset. The write and access-mode
+  // strobes are masked by the transfer instead, so they are low and known
+  // from the first reset cycle on.
   always @(posedge clk) begin
     addr_reg       <= {s_op_row, s_op_mux};
     wdata_even_reg <= pattern_even;
     wdata_odd_reg  <= pattern_odd;
-    we_reg         <= s_op_write;
-    spare_row_reg  <= s_op_spare_row;
-    spare_col_reg  <= s_op_spare_col;
+    we_reg         <= s_op_write & transfer;
+    spare_row_reg  <= s_op_spare_row & transfer;
+    spare_col_reg  <= s_op_spare_col & transfer;
     port_last_reg  <= s_op_last;
     port_array_reg <= op_array;
     port_claim_reg <= op_claim;
