@@ -38,7 +38,7 @@ def main():
     cells = int(number(r"^hb-cells (\d+)$", log, "cell count"))
     physical = int(number(r"^hb-physical-cells (\d+)$", log, "physical cells"))
     area_text = section(log, "area")
-    area = number(r"Design area ([\d.]+) u\^2", area_text, "design area")
+    area = number(r"Design area ([\d.]+) um?\^2", area_text, "design area")
     utilization = number(r"([\d.]+)% utilization", area_text, "utilization")
     unrouted = int(number(r"^hb-unrouted (\d+)$", log, "unrouted nets"))
     counts = re.findall(r"Number of violations = (\d+)", route)
@@ -58,10 +58,10 @@ def main():
         hold = section(text, "hold")
         power = section(text, "power")
         timing[corner] = (
-            number(r"worst slack(?: max)? (-?[\d.]+)", setup, f"{corner} setup WNS"),
-            number(r"tns(?: max)? (-?[\d.]+)", setup, f"{corner} setup TNS"),
-            number(r"worst slack(?: min)? (-?[\d.]+)", hold, f"{corner} hold WNS"),
-            number(r"tns(?: min)? (-?[\d.]+)", hold, f"{corner} hold TNS"),
+            number(r"worst slack (-?[\d.]+)", setup, f"{corner} setup WNS"),
+            number(r"tns (-?[\d.]+)", setup, f"{corner} setup TNS"),
+            number(r"worst slack (-?[\d.]+)", hold, f"{corner} hold WNS"),
+            number(r"tns (-?[\d.]+)", hold, f"{corner} hold TNS"),
             number(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", power, f"{corner} power"),
         )
 

@@ -57,23 +57,26 @@ foreach net [$block getNets] {
 puts "hb-unrouted $unrouted"
 
 # ---------------------------------------------------------------- timing
+# The scene queries return seconds, printed here in picoseconds.
 foreach corner $corners {
-  set_scene $corner
+  set scene [sta::find_scene $corner]
   puts "hb-corner $corner"
-  puts "hb-setup-begin"
-  report_worst_slack -max -digits 1
-  report_tns -max -digits 1
-  puts "hb-setup-end"
-  puts "hb-hold-begin"
-  report_worst_slack -min -digits 1
-  report_tns -min -digits 1
-  puts "hb-hold-end"
+  foreach check {max min} name {setup hold} {
+    set worst [expr {[sta::worst_slack_scene $scene $check] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $check] * 1e12}]
+    puts "hb-$name-begin"
+    puts [format "worst slack %.1f" $worst]
+    puts [format "tns %.1f" $total]
+    puts "hb-$name-end"
+  }
   puts "hb-power-begin"
-  report_power
+  report_power -scene $corner
   puts "hb-power-end"
 }
 
 puts "hb-paths-begin"
-report_checks -path_delay max -digits 1
-report_checks -path_delay min -digits 1
+foreach corner $corners {
+  report_checks -scenes $corner -path_delay max -digits 1
+  report_checks -scenes $corner -path_delay min -digits 1
+}
 puts "hb-paths-end"
