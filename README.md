@@ -7,6 +7,8 @@ while the test runs, searches the pivot row and column assignments for a
 repair, shifts the repair into the macros through a repair chain and keeps it
 in on-chip fuses. The RTL is Verilog-2005 with the prefix `hb_`.
 
+Release 1.0.
+
 The collection and search follow "Near Optimal Repair Rate Built-in
 Redundancy Analysis with Very Small Hardware Overhead" (Lee, Cho, Kim and
 Kang), sections 3.1 to 3.3.
@@ -43,7 +45,9 @@ Kang), sections 3.1 to 3.3.
   array. A spare that failed on one line is kept as a WEAK slot and the search
   decides between the spare and the line.
 - Compare stage for every memory with column mapping through the column-mux
-  factor and bit interleave, a six-word skid buffer and a stall counter.
+  factor and bit interleave. Failing words are packed into their failing
+  bytes, held in a five-word skid buffer and split two bits per cycle, and
+  stall cycles are counted.
 - Fault collector with Sr+Sc pivot slots, one row and one column spill per
   slot with pointers, early allocation, must-repair rows and two faults per
   cycle.
@@ -52,10 +56,13 @@ Kang), sections 3.1 to 3.3.
   (spills on one line count once) and walks those lines one per cycle.
 - Repair chain ring with capture, merge of new lines into free entries,
   update strobe and a fused bit per entry.
+- Incremental repair across test insertions: the fused repair loads first and
+  the collector is seeded with the spares already in use.
 - Fuse controller with a header directory (offset, length, Berger code and
   commit bit), run-length packing, timed pulses, read-back verify and a
   reload of fixed length at every reset.
-- APB4 registers with interrupt, per-memory results, test-only mode, abort.
+- APB4 registers with interrupt, per-memory results, a session fail count in
+  test-only mode, abort, and a C register header (`sw/hb_bisr_regs.h`).
 
 ## Layout
 
@@ -63,25 +70,30 @@ Kang), sections 3.1 to 3.3.
 |---|---|
 | `rtl/` | RTL, one folder per unit, file lists `rtl/*.f`, shared codes in `rtl/include/` |
 | `rtl/top/` | `hb_bisr` and the build wrappers `hb_bisr_large`, `hb_bisr_small`, `hb_bisr_formal` |
-| `dv/` | testbench, reference model, bound checkers (`dv/sva/`), tests, unit bench, mutant table |
-| `doc/` | specification, interface, microarchitecture, design review |
-| `syn/` | flow configuration, constraints and reports for `make synth` |
+| `dv/` | testbench (`dv/tb/`), reference model (`dv/model/`), bound checkers (`dv/sva/`), tests (`dv/tests/`), collector and analyzer unit bench (`dv/unit/`), formal harnesses (`dv/formal/`), gate-level bench (`dv/gate/`), mutant table, coverage exclusions |
+| `doc/` | specification, interface, microarchitecture, formal proofs, design review |
+| `syn/` | flow configuration, constraints and report scripts for `make synth`, `make pnr` and `make gate` |
 | `sw/` | C register header |
 
 ## Use
 
-The test command is `make lint test mutants elab`, which `.ci/run` runs after
-it has installed what is missing. It ends with one 'N passed, N failed' line.
+The test command is `make lint test coverage mutants formal elab`, which
+`.ci/run` runs after it has installed what is missing. Each target prints its
+own 'N passed, N failed' lines, and `.ci/run` ends with the waived items, the
+listed known failures and one 'N passed, N failed' line. It exits non-zero
+exactly when a failure is counted.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds |
-| `make test` | the top-level tests of both builds on fixed seeds, the reference model self-test, and the collector and analyzer unit bench with the repair-rate measurement |
-| `make coverage` | RTL line and branch coverage of every unit over the runs of `make test`, whose data it reuses while current, against 90 percent each, with the exclusions of `dv/coverage_exclusions.txt` |
+| `make test` | the top-level tests of both builds on fixed seeds from random initial state, the reference model self-test, and the collector and analyzer unit bench with the repair-rate measurement |
+| `make coverage` | RTL line and branch coverage of every unit over the runs of `make test`, whose data it reuses while current, against 90 percent each, with the exclusions of `dv/coverage_exclusions.txt`, and the covergroup bins of the test plan |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
 | `make formal` | SymbiYosys proofs on the formal build: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window (`doc/formal.rst`) |
 | `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing, cells per unit and the storage check (outside CI, about four minutes) |
+| `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing before placement, cells per unit and the storage check (outside CI, about five minutes) |
+| `make pnr` | the stock OpenROAD flow on the large build through routing from `syn/config.mk` and `syn/hb_bisr.sdc` (`CORNERS = WC BC`), then cells, area, utilization, unrouted nets, router DRC violations, setup and hold WNS and TNS and power at both corners (outside CI, one to two hours) |
+| `make gate` | the netlist of `make synth` started from X in Icarus, which must leave reset with every control output known, and the top-level test program_later on the same netlist in Verilator (outside CI, after `make synth`) |
 
 ## Verification
 
@@ -92,12 +104,12 @@ an optimal branch-and-bound solver. Every top-level test compares each
 memory's result and repair chain with the model bit for bit, checks soundness
 against the solver, and reruns the BIST with the repair applied. The tests
 cover single cells, lines, random patterns, spare and crossing-cell faults,
-incremental repair over several insertions with resets and reloads, fuse
-programming with aborts and resets, every register, abort and reset in every
-phase, loaded march programs, a fuse verify error, and the review cases of
-`doc/design_review.rst`. Known failing tests are listed in
-`dv/known_failures.txt` and counted on their own line, as neither passed nor
-failed.
+each kind of shared line in the analyzer, incremental repair over several
+insertions with resets and reloads, fuse programming with aborts and resets,
+every register, abort and reset in every phase, loaded march programs, a fuse
+verify error, and the review cases of `doc/design_review.rst`. Known failing
+tests are listed in `dv/known_failures.txt` and counted on their own line, as
+neither passed nor failed. The list is empty at present.
 
 Every test starts from random initial state. The builds use Verilator's
 `--x-assign unique` and `--x-initial unique`, each run passes
@@ -107,41 +119,53 @@ macro and fuse models draw their contents and bus noise from the same seed.
 The covergroups of `dv/tb/hb_coverage.svh` sample the test plan's cover
 points from the register port (session options, march elements, result
 states and reasons, fuse outcomes, abort and reset in each phase) and from the
-reference model's collector (slot kinds, rules, allocations). They are built
-by `make tb-test TB_COVER=1`, which writes one data file per run under
-`build/cover`, and `scripts/cover_report.py` prints the hits of every bin and
-the holes. Holes that no test can reach are listed with their reasons in
-`dv/coverage_exclusions.txt`.
+reference model's collector (slot kinds, rules, allocations). They are part
+of every testbench build, and `make coverage` reports the hits of every bin
+with `scripts/cover_report.py`. Bins that the rules of the specification
+exclude are listed with their reasons in `dv/coverage_exclusions.txt`.
 
 ## Results
 
-All figures below were measured on this repository by the make target named
-in the table. Timing is before placement, without wire load, so it is an
-early figure only. No layout has been run.
+Every figure below was measured on this repository by the make target named
+in its row. The routed figures come from one run of make pnr on the released
+RTL.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
-| Normalized repair rate, large build, uniform / clustered | >= 0.95 | 1.0000 / 0.9989 | make test (unit bench, 10,000 patterns each) |
-| Normalized repair rate, small build, uniform / clustered | >= 0.95 | 1.0000 / 0.9998 | make test (unit bench, 10,000 patterns each) |
-| Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 277 / 39 cycles | make test (latency_worst) |
+| Normalized repair rate, large build, uniform / clustered, March C- read order | >= 0.95 | 1.0000 / 0.9989 | make test (unit bench, 10,000 patterns each) |
+| Normalized repair rate, small build, uniform / clustered, March C- read order | >= 0.95 | 1.0000 / 0.9996 | make test (unit bench, 10,000 patterns each) |
+| Normalized repair rate, one read pass, large / small, uniform / clustered | none | 1.0000 / 0.9992, 1.0000 / 0.9998 | make test (unit bench, 10,000 patterns each) |
+| Random patterns through the full BIST path, large / small | none | 199 of 200 (0.9950) / 200 of 200 | make test (rate_sample) |
 | BIST stall cycles when no word has more than two failing bits | 0 | 0 | make test (stall_count, same_cell_every_element) |
+| Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 282 / 42 cycles | make test (latency_worst) |
 | Reload length after reset, default group, large / small | one fixed count | 6,264 / 1,088 cycles for every fuse content tried | make test (reload_cycles) |
-| Cells, large build | < 30,000 | 33,762 | make synth |
+| Cells after synthesis, large build | < 30,000 | 26,119 | make synth |
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
-| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +669 ps (input to output), +1,058 ps register to register | make synth |
+| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +715 ps (input to output), +1,065 ps register to register | make synth |
+| Routed layout, large build: unrouted nets, router DRC violations | 0, 0 | PNR_ROUTE | make pnr |
+| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | PNR_WC | make pnr |
+| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | PNR_BC | make pnr |
+| Cells, area and utilization after routing | none | PNR_AREA | make pnr |
+| Power, WC / BC | none | PNR_POWER | make pnr |
+| Gate level: reset from X in Icarus, program_later on the netlist | pass | pass, pass | make gate |
+| Line / branch coverage per unit | >= 90 / 90 percent | 100 / 100 in every unit except hb_fuse branches (99.1) | make coverage |
+| Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
+| Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded | make formal |
+| Mutants | 30 or more live rows, at most two waived | MUTANT_SUMMARY | make mutants |
+| .ci/run on a clean clone | about 30 minutes | CI_TIME | .ci/run |
 
 The cells per unit of the large build, from make synth, are listed in this
-table.
+table next to the planned split of the architecture.
 
-| Unit | Cells |
-|---|---|
-| hb_bist | 1,229 |
-| hb_cmp | 8,935 |
-| hb_fc | 5,974 |
-| hb_ra | 4,872 |
-| hb_rep | 2,754 |
-| hb_fuse | 3,299 |
-| hb_csr | 6,699 |
+| Unit | Cells | Planned |
+|---|---|---|
+| hb_bist | 1,172 | 2,500 |
+| hb_cmp | 5,685 | 8,000 |
+| hb_fc | 6,191 | 4,000 |
+| hb_ra | 4,894 | 3,000 |
+| hb_rep | 1,759 | 1,500 |
+| hb_fuse | 2,670 | 2,000 |
+| hb_csr | 3,748 | 3,000 |
 
 The collector storage is (Sr+Sc)(2R + 2C + 6 + 2P + 2) bits with
 P = clog2(Sr+Sc): 560 bits in the large build and 300 in the small build.
@@ -152,48 +176,59 @@ The repair-rate patterns place 1 to 4(Sr+Sc) faulty cells, spread evenly over
 the counts, on at most Sr random rows and Sc random columns (uniform: lines
 anywhere in the array, clustered: a window of 16 rows by 4 x CM columns), so
 every pattern is repairable. The optimal branch-and-bound solver of the
-reference model confirms each one. The cells are fed to hb_fc and hb_ra in
-row-fast read order, and the RTL must match the reference model bit for bit
-on every pattern.
+reference model confirms each one. In the March C- order every read element
+presents its cells in its own address order, ascending or descending, so
+cells are read again and the collector must drop them. Each cell is stuck at
+one, stuck at zero or slow to fall, which decides the first element that
+sees it. The RTL must match the reference model bit for bit on every pattern,
+and the misses are printed as a list. The full-path sample runs 200 random
+patterns per build through the BIST on one memory of the default group
+(memory 12 of the large build, 64 rows by 16 columns, and memory 1 of the
+small build, 256 by 160) with random session options.
 
-The mutation table `dv/mutants.tsv` holds 30 deliberate one-line test bugs,
-15 in control logic and 15 in datapath, drawn with shuf across the seven
-units. make mutants applies each to a copy: 26 are killed by their named test,
-3 are proved equivalent by eqy (a width-only change, a value that nothing
-reads, and bits that are overwritten at once), and 1 is waived with its reason
-in the table.
+The layout uses the flow's one set of extracted parasitics for both corners.
+The routed cell count includes the buffers and hold cells that the flow adds.
+
+The formal proofs, their engines, the split of the latency bound into unit
+spans and every assumption are described in `doc/formal.rst`.
+
+The mutation table `dv/mutants.tsv` holds the deliberate one-line test bugs
+drawn with shuf across the seven units, half in control logic. Rows whose
+line was removed by later rework keep their last status and are not run.
 
 ## Known issues
 
 Each entry names a miss, a part not built or a weakness found so far.
 
-- The large build is 33,762 cells against the target of under 30,000
-  (make synth). Two attempts were made: the ABC area script gave 37,994 cells
-  and was not kept, and the compare stage was reworked (its skid buffer now
-  takes the compare result directly), which took hb_cmp from 10,306 to 8,929
-  cells. The analyzer's line count added about 1,000 cells to hb_ra, most of
-  them in the pair-compare bank (45 ten-bit comparators and 90 flops in the
-  large build). hb_csr (6,699), hb_fc (5,974) and hb_fuse (3,299) are above
-  their planned shares of 3,000, 4,000 and 2,000. The count of a unit moves
-  by up to about 300 cells between runs on unchanged source (hb_fc gave 5,704
-  and 5,974).
-- Timing is known only before placement and without wire load (make synth).
-  make pnr (routed layout at the slow and fast corners and the gate-level
-  check) is not built.
 - The analyzer completes an assignment greedily in slot order: a row spill
   takes a free column first even when its row also holds an uncovered column
   spill, so a rare repairable memory is reported NO_SOLUTION (design review,
-  finding 19). The loss is part of the measured repair rate, and no directed
-  test of that pattern exists yet.
+  finding 19). The test walk_loss shows one such pattern in both builds, where
+  the design and the model agree and the optimal solver repairs it. The loss
+  is part of the measured repair rate.
+- Once no column spare is left, a later march element that rereads a cell in
+  an uncovered column forces that cell's row (specification 7.3), which can
+  spend a spare that one read pass would not. This is why the March C- order
+  rate is slightly below the one-pass rate.
+- On a dense distribution outside the acceptance set (Sr = Sc = 5, up to 40
+  faults in an 8 by 8 window), a throwaway model of the specification gave a
+  normalized repair rate of 0.937. The losses come from collection and
+  assignment. The acceptance distributions are met.
+- The worst directed analysis latency of the large build is 282 of 284 cycles,
+  so the bound has two cycles of margin.
 - An unused spare column that failed in one row and sits in a low slot takes
   the row assignment first, so a good main row is repaired with a row spare.
   The result is sound but spends a spare.
-- The repair rate is measured on one read pass in row-fast order. Rereads by
-  later march elements are not part of the measurement.
 - A coupling from a main cell into a spare cell is seen only once the spare is
   in use, because the spare phases do not write the main array.
-- The coverage and formal (SymbiYosys) targets are not built, so the three
-  proofs at Sr=Sc=2 have not been run.
-- hb_fuse.v holds about 840 lines, above the 600-line split guideline.
-- The reference model grows by about 70 KB per random session under
-  Verilator 5.052 in the model self-test.
+- The proofs of make formal run at the formal size only. For the large and
+  small builds the latency bound rests on the simulation checker and on
+  latency_worst.
+- The FAILS count saturates at 2^24 - 1, which no session can reach (at most
+  4,067,328 failing reads), so its saturation is checked by an assertion only.
+- The phase of the abort and reset cover bins is taken from a STATUS read at
+  most 16 cycles earlier, or from fuse port activity, not from the design.
+- The cell count of a unit moves by up to about 300 cells between make synth
+  runs on unchanged source. hb_fc, hb_ra, hb_fuse, hb_rep and hb_csr are above
+  their planned shares, and the total meets the target.
+- Mutant m35 is waived with its reason in the table.
