@@ -13,6 +13,7 @@
 `include "hb_test_program_later.sv"
 `include "hb_test_fuse_abort_reset.sv"
 `include "hb_test_fuse_abort_verify.sv"
+`include "hb_test_fuse_abort_scan.sv"
 `include "hb_test_reload_cycles.sv"
 `include "hb_test_fault_models.sv"
 
@@ -56,6 +57,10 @@ function automatic hb_test_base create_group(string name, hb_env env);
     end
     "fuse_abort_verify": begin
       hb_test_fuse_abort_verify test = new(env);
+      return test;
+    end
+    "fuse_abort_scan": begin
+      hb_test_fuse_abort_scan test = new(env);
       return test;
     end
     "reload_cycles": begin
