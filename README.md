@@ -151,7 +151,7 @@ RTL.
 | Line / branch coverage per unit | >= 90 / 90 percent | 100 / 100 in every unit except hb_fuse branches (99.1) | make coverage |
 | Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
 | Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded | make formal |
-| Mutants | 30 or more live rows, at most two waived | MUTANT_SUMMARY | make mutants |
+| Mutants | 30 or more live rows, at most two waived | 33 live rows (16 control, 17 datapath): 29 killed by their test, 3 proved equivalent by eqy, 1 waived | make mutants |
 | .ci/run on a clean clone | about 30 minutes | CI_TIME | .ci/run |
 
 The cells per unit of the large build, from make synth, are listed in this
@@ -193,8 +193,11 @@ The formal proofs, their engines, the split of the latency bound into unit
 spans and every assumption are described in `doc/formal.rst`.
 
 The mutation table `dv/mutants.tsv` holds the deliberate one-line test bugs
-drawn with shuf across the seven units, half in control logic. Rows whose
-line was removed by later rework keep their last status and are not run.
+drawn with shuf across the seven units, about half in control logic. Rows
+whose line was removed by later rework have left the table, and later draws
+added rows for the analyzer's new logic, the fuse sequencers and the compare
+log. The three eqy proofs cover a width-only change, a value that nothing
+reads and bits that are overwritten at once.
 
 ## Known issues
 
