@@ -190,5 +190,6 @@ the specification now carries, and the test or run that covers it.
        the order is removed, and the loss is stated (specification 8.1). The
        review measured one such loss in 19,934 dense repairable patterns of
        a 6 x 6 array and none in clustered patterns.
-     - Unit bench repair-rate runs, both builds, in which the loss is
-       counted. No directed case of this pattern exists yet.
+     - Top-level test walk_loss, both builds: the design and the model
+       report NO_SOLUTION and the optimal solver repairs the memory. Unit
+       bench repair-rate runs, both builds, in which the loss is counted.

@@ -186,7 +186,9 @@ patterns per build through the BIST on one memory of the default group
 (memory 12 of the large build, 64 rows by 16 columns, and memory 1 of the
 small build, 256 by 160) with random session options.
 
-The layout uses the flow's one set of extracted parasitics for both corners.
+make pnr takes the large build whole, because it stays well below 40,000
+cells. The layout uses the flow's one set of extracted parasitics for both
+corners.
 The routed cell count includes the buffers and hold cells that the flow adds.
 
 The formal proofs, their engines, the split of the latency bound into unit
