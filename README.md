@@ -92,7 +92,7 @@ exactly when a failure is counted.
 | `make formal` | SymbiYosys proofs on the formal build: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window (`doc/formal.rst`) |
 | `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing before placement, cells per unit and the storage check (outside CI, about five minutes) |
-| `make pnr` | the stock OpenROAD flow on the large build through routing from `syn/config.mk` and `syn/hb_bisr.sdc` (`CORNERS = WC BC`), then cells, area, utilization, unrouted nets, router DRC violations, setup and hold WNS and TNS and power at both corners (outside CI, one to two hours) |
+| `make pnr` | the stock OpenROAD flow on the large build through routing from `syn/config.mk` and `syn/hb_bisr.sdc` (`CORNERS = WC BC`), then cells, area, utilization, unrouted nets, router DRC violations, setup and hold WNS and TNS and power at both corners (outside CI, about 70 minutes on four cores) |
 | `make gate` | the netlist of `make synth` started from X in Icarus, which must leave reset with every control output known, and the top-level test program_later on the same netlist in Verilator (outside CI, after `make synth`) |
 
 ## Verification
@@ -142,17 +142,17 @@ RTL.
 | Cells after synthesis, large build | < 30,000 | 26,119 | make synth |
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
 | Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +715 ps (input to output), +1,065 ps register to register | make synth |
-| Routed layout, large build: unrouted nets, router DRC violations | 0, 0 | PNR_ROUTE | make pnr |
-| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | PNR_WC | make pnr |
-| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | PNR_BC | make pnr |
-| Cells, area and utilization after routing | none | PNR_AREA | make pnr |
-| Power, WC / BC | none | PNR_POWER | make pnr |
+| Routed layout, large build: unrouted nets, router DRC violations | 0, 0 | 0, 0 | make pnr |
+| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +486.2 ps / +45.6 ps, TNS 0 / 0 | make pnr |
+| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +653.6 ps / +24.0 ps, TNS 0 / 0 | make pnr |
+| Cells, area and utilization after routing | none | 26,361 cells, 3,742 um^2, 52 percent | make pnr |
+| Power, WC / BC | none | 3.51 mW / 5.72 mW | make pnr |
 | Gate level: reset from X in Icarus, program_later on the netlist | pass | pass, pass | make gate |
 | Line / branch coverage per unit | >= 90 / 90 percent | 100 / 100 in every unit except hb_fuse branches (99.1) | make coverage |
 | Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
 | Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded | make formal |
 | Mutants | 30 or more live rows, at most two waived | 33 live rows (16 control, 17 datapath): 29 killed by their test, 3 proved equivalent by eqy, 1 waived | make mutants |
-| .ci/run on a clean clone | about 30 minutes | CI_TIME | .ci/run |
+| .ci/run on a clean clone, 8 cores | about 30 minutes | 21 minutes: 322 passed, 0 failed, 1 waived | .ci/run |
 
 The cells per unit of the large build, from make synth, are listed in this
 table next to the planned split of the architecture.
