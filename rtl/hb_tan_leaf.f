@@ -1,0 +1,1 @@
+rtl/tan/leaf/hb_tan_leaf.v
