@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/tan/hub/hb_tan_hub.v
