@@ -193,3 +193,81 @@ the specification now carries, and the test or run that covers it.
      - Top-level test walk_loss, both builds: the design and the model
        report NO_SOLUTION and the optimal solver repairs the memory. Unit
        bench repair-rate runs, both builds, in which the loss is counted.
+
+2. Access network findings
+==========================
+
+The access network plan was reviewed before design work by a reviewer who
+had only the requirements, the plan and the controller's fuse port
+documents. Each finding was shown with a concrete failing case, and the
+network specification carries every fix. The table gives the case, its
+severity, the fix and the test or run that covers it.
+
+.. list-table:: Access network review findings
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A controller counts a 64-cycle pulse while the refused FUSE_RSP
+       arrives after 31 cycles. The leaf drops wait for one cycle, sees the
+       request still high and sends it again, so the refusal is counted twice,
+       and with a root pulse width shorter than the controller's every bit is
+       pulsed twice.
+     - High
+     - Wait is high except while a response is presented. The leaf holds
+       wait low and the data until the controller drops its request, and a
+       new access starts only after a cycle with both requests low, which the
+       controller guarantees after every access (network specification 6.2,
+       controller specification 10).
+     - Network stress test counts (requester counts shorter and longer than
+       the answer, one FUSE_REQ and one pulse per access). Controller tests
+       of the net build with random waits. Protocol model case 5.3
+   * - N2
+     - The network resets while the REG_RSP of a START write travels up. The
+       host still holds the access. Waiting for a new setup phase hangs the
+       bus, and resending the write gives a refused START for a write that
+       took effect.
+     - High
+     - The root completes an access held across a network reset with PSLVERR
+       and never resends it, and the specification states that the write may
+       have taken effect once (network specification 4.1, 7).
+     - Network stress tests reset_access (network reset at every cycle of a
+       unicast and a broadcast access), held_access and first_cycle
+   * - N3
+     - A network reset alone returns the root's pulse width to 64 cycles
+       while a controller that needs 900 goes on programming. Re-issued and
+       later pulses are too short, verify fails and a header is used up.
+     - Medium
+     - FUSE_TIMING resets to parameters set to the fuse box's required
+       figures, so a network reset returns it to values that program
+       correctly (network specification 4.2).
+     - Network stress test reset_program (network reset during programming,
+       FUSE_TIMING back at its reset values, later pulses at full width)
+   * - N4
+     - Four leaves reload at once. The read of leaf 1 is buffered at hub A
+       before leaf 0 asks at hub B, so leaf 0 waits four accesses against a
+       bound of three, and the refill of the root's buffer adds about eight
+       idle cycles per access.
+     - Medium
+     - The root returns its request credit when an access starts. The bound
+       counts one extra access per buffering hub level and the refill gap,
+       and the hub's cycle model checks it (network specification 9.3).
+     - Network stress test fuse_wait (all requesters at once, worst wait of
+       every leaf against the bound of network specification 9.3). Protocol
+       model runs tan_hub_up (make model)
+   * - N5
+     - A controller with 1,024 fuse bits behind a 512-bit window has a block
+       cut at the window edge. The header stays valid, later blocks start
+       outside the window, every later insertion burns a header on verify,
+       and refused prefetches raise false interrupts.
+     - Medium
+     - Every window is at least its controller's fuse array, checked at
+       elaboration of the build, and refusals are tested with testbench fuse
+       requesters (network specification 1.2).
+     - make elab: the test build with a short window must fail to elaborate.
+       Network stress test refusals

@@ -663,3 +663,337 @@ follows.
      - refused with PSLVERR, no effect
    * - Read of any register while BUSY
      - completes, returns the current value
+
+5. Access network
+=================
+
+The access network connects many controllers to one host port and one fuse
+box (``doc/network.rst``). This section gives what is seen at its ports and
+registers. Every port is synchronous to ``clk``, ``rst_n`` is the network's
+synchronous, active-low reset, and every output is driven from a register.
+
+5.1 Root ports
+--------------
+
+The root's ports are listed in this table. The host port follows the
+controller's APB conventions of section 1.2 with a 20-bit address.
+
+.. list-table:: hb_tan_root ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``irq``
+     - out
+     - 1
+     - high while any enabled IRQ_STATUS bit is set
+   * - ``ready``
+     - out
+     - 1
+     - AND of the ready outputs of every controller
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - host APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 20
+     - bits 19:12 identifier, bits 11:0 register offset
+   * - ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data, strobes, protection (ignored)
+   * - ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 32, 1, 1
+     - read data, ready (low in reset and while an access waits for the
+       network), error
+   * - ``m_dn_valid``, ``m_dn_flit``
+     - out
+     - 1, 8
+     - down link to the first hub
+   * - ``m_up_valid``, ``m_up_flit``
+     - in
+     - 1, 8
+     - up link from the first hub
+   * - ``m_up_credit``
+     - out
+     - 2
+     - credit pulses, bit 0 request class, bit 1 response class
+   * - ``m_irq``, ``m_ready``
+     - in
+     - 1, 1
+     - sidebands from the first hub
+   * - ``m_fuse_read``
+     - out
+     - 1
+     - fuse box read, held READ_CYCLES cycles
+   * - ``m_fuse_addr``
+     - out
+     - log2(FUSE_BOX_BITS)-5
+     - word address, stable while ``m_fuse_read`` is high
+   * - ``s_fuse_rdata``
+     - in
+     - 32
+     - read data, sampled in the last cycle of a read
+   * - ``m_fuse_prog``
+     - out
+     - 1
+     - program pulse, held PULSE_CYCLES cycles
+   * - ``m_fuse_prog_addr``
+     - out
+     - log2(FUSE_BOX_BITS)
+     - bit address, stable while ``m_fuse_prog`` is high
+
+The root's parameters are listed in this table.
+
+.. list-table:: hb_tan_root parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Description
+   * - ``LEAVES``
+     - 1 to 254
+     - leaf count, leaves numbered 0 to LEAVES-1
+   * - ``FUSE_BOX_BITS``
+     - power of two, 64 to 65,536
+     - fuse box size in bits
+   * - ``WIN_BASE``, ``WIN_SIZE``
+     - LEAVES x 32 bits each
+     - window of leaf i at ``[i*32 +: 32]``, in bits, multiples of 32,
+       inside the fuse box
+   * - ``READ_CYCLES_RESET``
+     - 1 to 16
+     - reset value of FUSE_TIMING.READ_CYCLES
+   * - ``PULSE_CYCLES_RESET``
+     - 1 to 65,535
+     - reset value of FUSE_TIMING.PULSE_CYCLES
+
+5.2 Hub and link ports
+----------------------
+
+A hub has one parent port and PORTS child ports. Its ports are listed in
+this table. Child port p occupies bits ``[p*W +: W]`` of a vector whose
+element is W bits wide.
+
+.. list-table:: hb_tan_hub ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_dn_valid``, ``s_dn_flit``
+     - in
+     - 1, 8
+     - down link from the parent
+   * - ``s_up_valid``, ``s_up_flit``
+     - out
+     - 1, 8
+     - up link to the parent
+   * - ``s_up_credit``
+     - in
+     - 2
+     - credit pulses from the parent
+   * - ``s_irq``, ``s_ready``
+     - out
+     - 1, 1
+     - OR of the children's irq, AND of their ready
+   * - ``m_dn_valid``, ``m_dn_flit``
+     - out
+     - PORTS, 8 PORTS
+     - down links to the children
+   * - ``m_up_valid``, ``m_up_flit``
+     - in
+     - PORTS, 8 PORTS
+     - up links from the children
+   * - ``m_up_credit``
+     - out
+     - 2 PORTS
+     - credit pulses to the children
+   * - ``m_irq``, ``m_ready``
+     - in
+     - PORTS each
+     - sidebands from the children
+
+The hub's parameters are ``PORTS`` (2 to 8) and ``PORT_LOW`` and
+``PORT_HIGH`` (8 bits per port), the identifier range of each child port.
+The link ends ``hb_tan_link_parent`` and ``hb_tan_link_child`` carry the
+same link signals as the hub's child and parent ports.
+
+5.3 Leaf ports
+--------------
+
+The leaf's ports are listed in this table. Its parameters are ``LEAF_ID``
+(0 to 253) and ``FUSE_ADDR_BITS``, the width of its controller's fuse bit
+address.
+
+.. list-table:: hb_tan_leaf ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_dn_valid``, ``s_dn_flit``, ``s_up_valid``, ``s_up_flit``,
+       ``s_up_credit``, ``s_irq``, ``s_ready``
+     - 
+     - 
+     - link to the parent, as the hub's parent port
+   * - ``ctrl_rst_n``
+     - in
+     - 1
+     - the controller's reset, observed only
+   * - ``ctrl_irq``, ``ctrl_ready``
+     - in
+     - 1, 1
+     - the controller's irq and ready
+   * - ``m_apb_psel``, ``m_apb_penable``, ``m_apb_pwrite``
+     - out
+     - 1 each
+     - APB4 master to the controller
+   * - ``m_apb_paddr``
+     - out
+     - 12
+     - register offset
+   * - ``m_apb_pwdata``, ``m_apb_pstrb``, ``m_apb_pprot``
+     - out
+     - 32, 4, 3
+     - write data, strobes (zero for a read), protection (zero)
+   * - ``m_apb_prdata``, ``m_apb_pready``, ``m_apb_pslverr``
+     - in
+     - 32, 1, 1
+     - read data, ready, error
+   * - ``s_fuse_read``
+     - in
+     - 1
+     - the controller's ``m_fuse_read``
+   * - ``s_fuse_addr``
+     - in
+     - FUSE_ADDR_BITS-5
+     - word address
+   * - ``s_fuse_rdata``
+     - out
+     - 32
+     - read data, valid while ``s_fuse_wait`` is low
+   * - ``s_fuse_prog``
+     - in
+     - 1
+     - the controller's ``m_fuse_prog``
+   * - ``s_fuse_prog_addr``
+     - in
+     - FUSE_ADDR_BITS
+     - bit address
+   * - ``s_fuse_wait``
+     - out
+     - 1
+     - high except while a response is presented, high in reset
+
+5.4 Root registers
+------------------
+
+The root's registers answer identifier 255. Their map is listed in this
+table, and ``sw/hb_tan_regs.h`` carries the same offsets and fields. A write
+needs PSTRB 4'b1111. A write with other strobes, a write to a read-only
+register and an access to an offset not listed are refused with PSLVERR and
+have no effect, and a refused read returns zero.
+
+.. list-table:: Root register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - LEAVES
+     - RO
+     - LEAVES
+     - 7:0 leaf count
+   * - 0x004
+     - FUSE_BITS
+     - RO
+     - FUSE_BOX_BITS
+     - 31:0 fuse box size in bits
+   * - 0x008
+     - FUSE_TIMING
+     - RW
+     - parameters
+     - 4:0 READ_CYCLES, 1 to 16 (0 and values above 16 are taken as 16);
+       31:16 PULSE_CYCLES (0 is taken as 1). A write takes effect at the next
+       access.
+   * - 0x00C
+     - FUSE_READS
+     - RO
+     - 0
+     - 31:0 reads performed, saturating
+   * - 0x010
+     - FUSE_PULSES
+     - RO
+     - 0
+     - 31:0 pulses performed, saturating
+   * - 0x014
+     - REFUSED
+     - RO
+     - 0
+     - 31:0 fuse requests refused, saturating
+   * - 0x018
+     - REFUSED_ID
+     - RO
+     - 0
+     - 7:0 identifier of the last refused request
+   * - 0x01C
+     - IRQ_STATUS
+     - W1C, RO
+     - 0
+     - 0 REFUSED (W1C, set by a refusal); 1 LEAF (RO, OR of the
+       controllers' irq)
+   * - 0x020
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - 1:0 enables of the IRQ_STATUS bits
+   * - 0x024
+     - READY
+     - RO
+     - none
+     - 0 AND of the controllers' ready
+
+5.5 Meeting requests
+--------------------
+
+Where two requests meet on one resource of the network the outcome is fixed
+as this table gives.
+
+.. list-table:: Network outcomes
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Fuse requests of two leaves
+     - served one at a time in the order in which they reach the root, each
+       hub choosing round robin at packet boundaries; each leaf gets exactly
+       one FUSE_RSP
+   * - Broadcast write while fuse traffic flows
+     - the REG_REQ and FUSE_RSP packets alternate at the root's down sender,
+       REG_RSP and FUSE_REQ packets alternate at every hub, and neither waits
+       for the other to finish
+   * - Controller reset with a fuse request in flight
+     - the root completes the access, the leaf discards the response and
+       starts no new request before it has arrived
+   * - Controller reset with a register access in flight
+     - the leaf ends the transfer, PSLVERR to the host
+   * - Host access held across a network reset
+     - completed with PSLVERR in the first cycle after reset and never
+       resent; a write may have taken effect once
+   * - Refusal in the same cycle as a W1C clear of IRQ_STATUS.REFUSED
+     - the bit stays set
+   * - Write to FUSE_TIMING during a fuse access
+     - the access in progress keeps its timing, the next one uses the new
+       values
+   * - Network reset during a pulse
+     - the pulse is cut; the leaf sends the held request again after reset
