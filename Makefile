@@ -13,7 +13,7 @@ FILELIST  := rtl/hb_bisr.f
 
 # ---------------------------------------------------------------- builds
 SHIPPED := hb_bisr_large hb_bisr_small
-CHECKED := $(SHIPPED) hb_bisr_formal
+CHECKED := $(SHIPPED) hb_bisr_net hb_bisr_formal
 
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp

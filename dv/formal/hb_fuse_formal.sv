@@ -10,6 +10,7 @@ module hb_fuse_formal (
     input wire [4:0] fuse_read_cycles,
     input wire [15:0] fuse_pulse_cycles,
     input wire [31:0] s_fuse_rdata,
+    input wire s_fuse_wait,
     input wire m_ring_valid,
     input wire m_ring_bit,
     input wire m_ring_memory,
@@ -70,6 +71,7 @@ module hb_fuse_formal (
       .m_fuse_read      (m_fuse_read),
       .m_fuse_addr      (m_fuse_addr),
       .s_fuse_rdata     (s_fuse_rdata),
+      .s_fuse_wait      (s_fuse_wait),
       .m_fuse_prog      (m_fuse_prog),
       .m_fuse_prog_addr (m_fuse_prog_addr),
       .m_ring_start     (m_ring_start),
@@ -90,8 +92,8 @@ module hb_fuse_formal (
   );
 
   // ================================================================ environment
-  // reset in the first cycle, free afterwards; the array contents, the ring
-  // and the timing registers are free inputs
+  // reset in the first cycle, free afterwards; the array contents, the
+  // wait, the ring and the timing registers are free inputs
   reg first_reg = 1'b1;
 
   always @(posedge clk) first_reg <= 1'b0;

@@ -35,6 +35,7 @@ module hb_fuse #(
     output wire                         m_fuse_read,
     output wire [$clog2(FUSE_BITS)-6:0] m_fuse_addr,
     input  wire [                 31:0] s_fuse_rdata,
+    input  wire                         s_fuse_wait,
     output wire                         m_fuse_prog,
     output wire [$clog2(FUSE_BITS)-1:0] m_fuse_prog_addr,
 
@@ -225,6 +226,7 @@ module hb_fuse #(
       .req        (read_req),
       .req_addr   (read_addr),
       .req_cycles (read_cycles),
+      .fuse_wait  (s_fuse_wait),
       .busy       (read_busy),
       .sample     (read_sample),
       .done       (read_done),
@@ -241,6 +243,7 @@ module hb_fuse #(
       .start           (pulse_start),
       .start_addr      (window_position),
       .pulse_cycles    (fuse_pulse_cycles),
+      .fuse_wait       (s_fuse_wait),
       .ready           (pulse_ready),
       .m_fuse_prog     (m_fuse_prog),
       .m_fuse_prog_addr(m_fuse_prog_addr)

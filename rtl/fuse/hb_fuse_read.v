@@ -12,6 +12,7 @@ module hb_fuse_read #(
     input  wire                      req,
     input  wire [FUSE_WORD_BITS-1:0] req_addr,
     input  wire [               4:0] req_cycles,
+    input  wire                      fuse_wait,
     output wire                      busy,
     output wire                      sample,
     output wire                      done,
@@ -27,26 +28,30 @@ module hb_fuse_read #(
   reg  [               4:0] count_reg;
 
   wire                      last = (count_reg == 5'd0);
+  wire                      finish = read_reg && last && !fuse_wait;
 
   // ---------------------------------------------------------------- timer
-  // req_cycles is already limited to 1..16 by the caller
+  // req_cycles is already limited to 1..16 by the caller. A read ends in
+  // the first cycle with its count expired and the wait low, so the request
+  // always drops for at least one cycle after it.
   always @(posedge clk) begin
     if (!rst_n) begin
       read_reg <= 1'b0;
       done_reg <= 1'b0;
     end else begin
-      read_reg <= read_reg ? !last : req;
-      done_reg <= read_reg && last;
+      read_reg <= read_reg ? !finish : req;
+      done_reg <= finish;
     end
   end
 
-  // The count follows the request until a read starts. The address is
-  // taken only with a request, because it names the last word read.
+  // The count follows the request until a read starts and stays at zero
+  // while the wait is high. The address is taken only with a request,
+  // because it names the last word read.
   always @(posedge clk) begin
-    if (read_reg) begin
-      count_reg <= count_reg - 5'd1;
-    end else begin
+    if (!read_reg) begin
       count_reg <= req_cycles - 5'd1;
+    end else if (!last) begin
+      count_reg <= count_reg - 5'd1;
     end
     if (!read_reg && req) begin
       addr_reg <= req_addr;
@@ -54,7 +59,7 @@ module hb_fuse_read #(
   end
 
   assign busy        = read_reg;
-  assign sample      = read_reg && last;
+  assign sample      = finish;
   assign done        = done_reg;
   assign m_fuse_read = read_reg & rst_n;
   assign m_fuse_addr = addr_reg;

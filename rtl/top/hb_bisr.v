@@ -54,6 +54,7 @@ module hb_bisr #(
     output wire                         m_fuse_read,
     output wire [$clog2(FUSE_BITS)-6:0] m_fuse_addr,
     input  wire [                 31:0] s_fuse_rdata,
+    input  wire                         s_fuse_wait,
     output wire                         m_fuse_prog,
     output wire [$clog2(FUSE_BITS)-1:0] m_fuse_prog_addr
 );
@@ -501,6 +502,7 @@ module hb_bisr #(
       .m_fuse_read      (m_fuse_read),
       .m_fuse_addr      (m_fuse_addr),
       .s_fuse_rdata     (s_fuse_rdata),
+      .s_fuse_wait      (s_fuse_wait),
       .m_fuse_prog      (m_fuse_prog),
       .m_fuse_prog_addr (m_fuse_prog_addr),
       .m_ring_start     (ring_start),

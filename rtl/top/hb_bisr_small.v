@@ -134,6 +134,7 @@ module hb_bisr_small (
       .m_fuse_read(m_fuse_read),
       .m_fuse_addr(m_fuse_addr),
       .s_fuse_rdata(s_fuse_rdata),
+      .s_fuse_wait(1'b0),
       .m_fuse_prog(m_fuse_prog),
       .m_fuse_prog_addr(m_fuse_prog_addr)
   );
