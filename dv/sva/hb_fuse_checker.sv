@@ -24,6 +24,7 @@ module hb_fuse_checker #(
     input logic                         fuse_ready,
     input logic                         m_fuse_read,
     input logic [$clog2(FUSE_BITS)-6:0] m_fuse_addr,
+    input logic                         s_fuse_wait,
     input logic                         m_fuse_prog,
     input logic [$clog2(FUSE_BITS)-1:0] m_fuse_prog_addr,
     input logic                         m_ring_start,
@@ -32,13 +33,14 @@ module hb_fuse_checker #(
     input logic                         m_ring_last,
     input logic                         m_ring_done,
 
-    // program window and decoder state inside hb_fuse
+    // program window, decoder state and read sample inside hb_fuse
     input logic                                                     window_valid,
     input logic [((FUSE_BLOCKS > 1) ? $clog2(FUSE_BLOCKS) : 1)-1:0] window_header,
     input logic [                                             12:0] data_start,
     input logic [                                             12:0] window_end,
     input logic                                                     decoder_advance,
-    input logic                                                     decoder_starved
+    input logic                                                     decoder_starved,
+    input logic                                                     read_sample
 );
 
   localparam int SPARE_FIELD = 4;
@@ -89,13 +91,19 @@ module hb_fuse_checker #(
                             (data_start >= 13'(32 * FUSE_BLOCKS))));
 
   // ------------------------------------------------------------ pulse timing
+  // An access ends in the first cycle with its own count expired and the
+  // wait low. The counts saturate, because the wait has no bound.
   logic [15:0] pulse_width_reg;
   logic [15:0] pulse_count_reg;
   logic [15:0] pulse_width;
+  logic        pulse_expired;
+  logic        pulse_end;
 
   assign pulse_width = (m_fuse_prog && pulse_count_reg == 16'd0) ?
                        ((fuse_pulse_cycles == 16'd0) ? 16'd1 : fuse_pulse_cycles) :
                        pulse_width_reg;
+  assign pulse_expired = ({1'b0, pulse_count_reg} + 17'd1 >= {1'b0, pulse_width});
+  assign pulse_end = m_fuse_prog && pulse_expired && !s_fuse_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,17 +111,18 @@ module hb_fuse_checker #(
       pulse_count_reg <= 16'd0;
     end else begin
       pulse_width_reg <= pulse_width;
-      pulse_count_reg <= m_fuse_prog ? pulse_count_reg + 16'd1 : 16'd0;
+      pulse_count_reg <= !m_fuse_prog ? 16'd0 :
+                         (pulse_count_reg == 16'hFFFF) ? pulse_count_reg : pulse_count_reg + 16'd1;
     end
   end
 
   a_pulse_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fuse_prog && (pulse_count_reg + 16'd1 < pulse_width)) |=> m_fuse_prog);
+      (m_fuse_prog && !pulse_end) |=> m_fuse_prog);
 
   a_pulse_width :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fuse_prog && (pulse_count_reg + 16'd1 == pulse_width)) |=> !m_fuse_prog);
+      pulse_end |=> (!m_fuse_prog && !m_fuse_read));
 
   a_pulse_address_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (m_fuse_prog && $past(
@@ -130,11 +139,15 @@ module hb_fuse_checker #(
   logic [4:0] read_count_reg;
   logic [4:0] read_width;
   logic [4:0] read_setting;
+  logic       read_expired;
+  logic       read_end;
 
   assign read_setting = !fuse_ready ? 5'(RELOAD_READ) :
                         (fuse_read_cycles == 5'd0 || fuse_read_cycles > 5'(RELOAD_READ)) ?
                         5'(RELOAD_READ) : fuse_read_cycles;
   assign read_width = (m_fuse_read && read_count_reg == 5'd0) ? read_setting : read_width_reg;
+  assign read_expired = ({1'b0, read_count_reg} + 6'd1 >= {1'b0, read_width});
+  assign read_end = m_fuse_read && read_expired && !s_fuse_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,17 +155,22 @@ module hb_fuse_checker #(
       read_count_reg <= 5'd0;
     end else begin
       read_width_reg <= read_width;
-      read_count_reg <= m_fuse_read ? read_count_reg + 5'd1 : 5'd0;
+      read_count_reg <= !m_fuse_read ? 5'd0 :
+                        (read_count_reg == 5'd31) ? read_count_reg : read_count_reg + 5'd1;
     end
   end
 
   a_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fuse_read && (read_count_reg + 5'd1 < read_width)) |=> m_fuse_read);
+      (m_fuse_read && !read_end) |=> m_fuse_read);
 
   a_read_width :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fuse_read && (read_count_reg + 5'd1 == read_width)) |=> !m_fuse_read);
+      read_end |=> (!m_fuse_read && !m_fuse_prog));
+
+  // the read data is taken in the last cycle of the read
+  a_read_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) read_sample == read_end);
 
   a_read_address_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (m_fuse_read && $past(
@@ -165,14 +183,18 @@ module hb_fuse_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(m_fuse_read && m_fuse_prog));
 
   // --------------------------------------------------------------- rotations
+  // Without a wait since reset the reload rotations step in every cycle.
   logic        ring_open_reg;
   logic [15:0] ring_steps_reg;
+  logic        wait_seen_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_open_reg  <= 1'b0;
       ring_steps_reg <= 16'd0;
+      wait_seen_reg  <= 1'b0;
     end else begin
+      wait_seen_reg <= wait_seen_reg || s_fuse_wait;
       if (m_ring_start) begin
         ring_open_reg  <= 1'b1;
         ring_steps_reg <= 16'd0;
@@ -192,8 +214,8 @@ module hb_fuse_checker #(
 
   a_reload_steps_every_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!fuse_ready && ring_open_reg && !m_ring_start && ring_steps_reg < 16'(CHAIN_BITS)) |->
-      m_ring_step);
+      (!fuse_ready && !wait_seen_reg && !s_fuse_wait && ring_open_reg && !m_ring_start &&
+       ring_steps_reg < 16'(CHAIN_BITS)) |-> m_ring_step);
 
   a_last_bit_counted :
   assert property (@(posedge clk) disable iff (!rst_n)

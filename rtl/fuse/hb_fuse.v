@@ -147,6 +147,7 @@ module hb_fuse #(
   wire                      window_have_second;
   wire                      window_full;
   wire                      window_pending;
+  wire                      window_stream_ready;
   wire                      window_req;
   wire [FUSE_WORD_BITS-1:0] window_addr;
 
@@ -279,6 +280,7 @@ module hb_fuse #(
       .take_two         (window_take_two),
       .full             (window_full),
       .pending          (window_pending),
+      .stream_ready     (window_stream_ready),
       .rd_req           (window_req),
       .rd_addr          (window_addr),
       .rd_sample        (read_sample),
@@ -465,7 +467,9 @@ module hb_fuse #(
   );
 
   // ---------------------------------------------------------- rotations
-  // Paced rotations step only while no token or pulse is outstanding.
+  // Paced rotations step only while no token or pulse is outstanding, and
+  // reload rotations only while the window holds the bits of every step in
+  // flight.
   assign steps_zero = (steps_left_reg == {STEP_BITS{1'b0}});
   assign ring_finished = ring_done_seen_reg || m_ring_done;
   assign rotation_idle = !ring_step_reg && !m_ring_valid && !token_any && !encoder_busy;
@@ -474,7 +478,8 @@ module hb_fuse #(
   assign pace_ready = rotation_idle && pulse_ready && !pulse_start;
   assign rotate_go = reload_rotate_go || program_rotate_go;
 
-  wire step_now = rotating_reg && !rotate_go && !steps_zero && (!paced || pace_ready);
+  wire step_now = rotating_reg && !rotate_go && !steps_zero && (!paced || pace_ready) &&
+                  (ready || window_stream_ready);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -28,6 +28,7 @@ module hb_fuse_window #(
     input  wire                      take_two,
     output wire                      full,
     output wire                      pending,
+    output wire                      stream_ready,
 
     // word reads; a read the window did not request lands in the low half
     output wire                      rd_req,
@@ -39,6 +40,7 @@ module hb_fuse_window #(
 
   localparam integer HALF_BITS = 32;
   localparam [POS_BITS-1:0] POS_ONE = 1;
+  localparam [4:0] RESERVE_LAST = 5'd26;
 
   reg  [2*HALF_BITS-1:0] buffer_reg;
   reg  [            1:0] loaded_reg;
@@ -71,6 +73,13 @@ module hb_fuse_window #(
   assign end_position = end_reg;
   assign live = live_first;
   assign word = buffer_reg[HALF_BITS-1:0];
+
+  // Six bits from the position cover the shift in progress, the step
+  // already requested and the one being requested, at two bits each. The
+  // reload requests a step only while they are loaded, so a late read
+  // stalls the rotation instead of starving the decoder.
+  assign stream_ready = !live_first || full ||
+                        (loaded_reg[half] && (index_first[4:0] <= RESERVE_LAST));
 
   // the position stops at the end, so no read is made for bits past it
   assign take_count = !live_first ? 2'd0 :
