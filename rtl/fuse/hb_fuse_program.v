@@ -324,7 +324,9 @@ module hb_fuse_program #(
       end
 
       // A stream longer than the block reads past the window end, and one
-      // that is shorter leaves the position inside it.
+      // that is shorter leaves the position inside it. A prefetch that is
+      // still reading when the rotation ends is waited for after it, so the
+      // end is also taken from the idle rotation.
       ST_CHECK_DATA: begin
         if (token_any && (abort_reg || window_have)) begin
           shift_comb = 1'b1;
@@ -333,7 +335,7 @@ module hb_fuse_program #(
             mismatch_next = 1'b1;
           end
         end
-        if (rotation_end && !window_pending) begin
+        if ((rotation_end || !rotating) && !window_pending) begin
           if (abort_reg) begin
             result_next = FST_ABORTED;
             state_next  = ST_FINISH;
