@@ -180,7 +180,11 @@ output. Section 9.1 of the specification gives the entry layout.
    * - ``s_fuse_rdata``
      - in
      - 32
-     - read data, valid once the read has been held for the access time
+     - read data, sampled in the last cycle of the read
+   * - ``s_fuse_wait``
+     - in
+     - 1
+     - holds the access in progress while high (``hb_bisr_net`` only)
    * - ``m_fuse_prog``
      - out
      - 1
@@ -190,9 +194,22 @@ output. Section 9.1 of the specification gives the entry layout.
      - FUSE_ADDR_BITS
      - bit address, stable while ``m_fuse_prog`` is high
 
+A read or a pulse ends in the first cycle in which its own count has expired
+and ``s_fuse_wait`` is low, and the read data is sampled in that cycle. The
+count is READ_CYCLES of FUSE_TIMING for a read (16 during the reload) and
+PULSE_CYCLES for a pulse, so an access lasts at least that many cycles and
+longer while the wait is high. The address is stable for the whole access.
+``m_fuse_read`` and ``m_fuse_prog`` are low for at least one cycle after every
+access, reads included, and are never high together. The wait is ignored
+while no access is in progress.
+
 A program pulse sets the addressed bit to one when it lasts at least the
-array's required pulse width. ``m_fuse_read`` and ``m_fuse_prog`` are never
-high together.
+array's required pulse width.
+
+``hb_bisr_net`` brings ``s_fuse_wait`` out as a port, placed after
+``s_fuse_rdata``, for a controller behind an access network leaf. There the
+root times the fuse array, so FUSE_TIMING can be set to its minimum.
+``hb_bisr_large`` and ``hb_bisr_small`` tie the wait low and have no such port.
 
 2. Parameters
 =============
@@ -200,7 +217,8 @@ high together.
 The build parameters and geometry vectors are listed in
 doc/microarchitecture.rst, section 1.1. The two shipped builds are the
 wrappers ``hb_bisr_large`` and ``hb_bisr_small``, which fix these default
-groups. The formal build ``hb_bisr_formal`` has two memories of 8 rows, CM 2,
+groups. ``hb_bisr_net`` has the parameters and default group of
+``hb_bisr_small`` and differs from it only in the ``s_fuse_wait`` port. The formal build ``hb_bisr_formal`` has two memories of 8 rows, CM 2,
 W 4, two spare rows and two spare columns, with memory 0 interleaved.
 
 .. list-table:: Default group of the large build

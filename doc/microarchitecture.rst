@@ -742,7 +742,11 @@ rotation passes its segment and gives ``rep_unfused``.
    * - ``s_fuse_rdata``
      - in
      - 32
-     - read data, valid after the access time
+     - read data, sampled in the last cycle of the read
+   * - ``s_fuse_wait``
+     - in
+     - 1
+     - holds the read or pulse in progress past its count
    * - ``m_fuse_prog``, ``m_fuse_prog_addr``
      - out
      - 1, FUSE_ADDR_BITS
@@ -766,11 +770,11 @@ hb_fuse is built from the modules in the following table.
    * - ``hb_fuse_program``
      - scan, measure, header and data pulses, verify, commit
    * - ``hb_fuse_read``
-     - read timer, keeps the address of the last word read
+     - read timer with wait, keeps the address of the last word read
    * - ``hb_fuse_pulse``
-     - program pulse timer
+     - program pulse timer with wait
    * - ``hb_fuse_window``
-     - bit position, window end and two-word prefetch
+     - bit position, window end, two-word prefetch and the reload stall
    * - ``hb_fuse_scan``
      - directory and data area scan, published results
    * - ``hb_fuse_header``, ``hb_fuse_berger``
@@ -789,6 +793,35 @@ no pulse can leave the window. The read timer keeps the address of the last
 word it read, which is the word counter of the directory scan at reload and of
 the full scan before programming. The reload decoder forms each fuse bit in
 the shift cycle from the position shown on the ring port.
+
+The read and pulse timers load their count when the access starts and count
+down to the last value, where the count stops. The access ends in the first
+cycle at the last value with ``s_fuse_wait`` low. The read timer raises
+``sample`` in that cycle, which stores the word in the window, and ``done`` one
+cycle later. Because the request register is cleared when the access ends and
+is set only from a new request, both requests are low for at least one cycle
+after every access. The wait comes from a register at the network leaf and
+passes one gate before the request registers and the sample enable.
+
+Every sequencer waits for the done or ready of the timer it uses, so a long
+access holds it without further logic. Programming is paced, and each data
+pulse holds its rotation until the pulse timer is ready again. The verify
+rotation is paced too, and it compares a token only while the window holds
+the bit at the position. A prefetch read can outlast the verify rotation, so
+the verify leaves its data state once the rotation has ended, in the end cycle
+or later, and no read is pending.
+
+The reload rotation is not paced and steps in every cycle while the fuse data
+keep up. A step requested in cycle t shifts the chain in cycle t+2, so when a
+step is requested the decoder can still take the bits of the shift in
+progress and of the step already requested, at most two bits each. The window
+therefore raises ``stream_ready`` only while six bits from the position are
+loaded (the position is at most bit 26 of a loaded word, or both words are
+loaded) or the position has reached the window end, and hb_fuse requests a
+reload step only with it. A late word stops the steps until it arrives, and
+the drain after the rotation waits for the last read. With 16-cycle reads the
+prefetch stays far enough ahead that the reload never stalls, which keeps its
+length fixed when the wait is low.
 
 2.7 Ring port between hb_fuse and hb_rep
 ----------------------------------------

@@ -65,6 +65,9 @@ The design is one parameterized RTL. Three builds are defined.
      - 128
      - 2
 
+The small build is also wrapped as ``hb_bisr_net``, which brings out the fuse
+wait input for use behind an access network leaf (section 10.3).
+
 Memory m has its own row count, column-mux factor CM(m) of 2, 4, 8 or 16,
 word width W(m) with W(m) x CM(m) physical columns, interleave mode and spare
 counts Sr(m) <= Sr and Sc(m) <= Sc. The default group of each build is listed
@@ -696,10 +699,19 @@ enabled.
 7. The commit bit is programmed, and a rotation sets the fused bits from the
    chain (status COMMITTED).
 
-A pulse holds ``m_fuse_prog`` high for exactly the programmed pulse width with
-the bit address stable, and ``m_fuse_prog`` is low for at least one cycle
-between pulses. A read holds ``m_fuse_read`` high with the word address stable
-for the programmed read access time and samples the data in its last cycle.
+A pulse holds ``m_fuse_prog`` high for the programmed pulse width and a read
+holds ``m_fuse_read`` high for the programmed read access time, each with its
+address stable. An access is extended while the input ``s_fuse_wait`` is high,
+and it ends in the first cycle in which its own count has expired and the wait
+is low. A read samples the data in that cycle. ``m_fuse_read`` and
+``m_fuse_prog`` are low for at least one cycle after every access and are
+never high together. The large and small builds tie the wait low, so their
+accesses last exactly the programmed times.
+
+Every step of programming waits for the access it needs. A pulse that is
+extended holds the paced rotation, and a verify read that is late holds the
+comparison, so the result of programming does not depend on the read latency
+or the pulse length.
 
 10.4 Reload
 -----------
@@ -709,15 +721,40 @@ one rotation per header slot. Rotation k writes header k's decoded block into
 the chain when header k is valid and committed, and otherwise writes zeros
 (rotation 0) or the chain unchanged (later rotations). Rotation 0 loads the
 chain and later rotations OR into it. The merge is an OR because every entry
-is programmed by one block only. Each read at reload uses 16 cycles, whatever
-the read register holds, and each rotation starts after a two-word prefetch, so
-the stream never starves. The last rotation sets the fused bits, the update
-strobe is pulsed, and ``ready`` is asserted. The reload takes the same number
-of cycles whatever the fuse contents: empty, one block, all headers used, a
-damaged header or an uncommitted block. From the first cycle with ``rst_n``
-high to the first cycle with ``ready`` high it takes FUSE_BLOCKS x (L + 92)
-cycles, where L is the sum of the segment lengths: 6,264 cycles for the large
-default group and 1,088 for the small one.
+is programmed by one block only. Each read at reload counts 16 cycles, whatever
+the read register holds, and each rotation starts after a two-word prefetch,
+which keeps the stream ahead of the chain while every read lasts 16 cycles.
+The last rotation sets the fused bits, the update strobe is pulsed, and
+``ready`` is asserted.
+
+With the wait low the reload takes the same number of cycles whatever the
+fuse contents: empty, one block, all headers used, a damaged header or an
+uncommitted block. From the first cycle with ``rst_n`` high to the first cycle
+with ``ready`` high it takes FUSE_BLOCKS x (L + 92) cycles, where L is the sum
+of the segment lengths: 6,264 cycles for the large default group and 1,088
+for the small one.
+
+A read that the wait extends delays the reload. A rotation never runs ahead of
+the fuse data. It stalls until the late word has arrived and then continues,
+so the chain contents are the same for every read latency, and the reload
+length then depends on the load of the network behind the leaf. The reload
+makes these reads:
+
+- FUSE_BLOCKS directory reads,
+- for each slot k, one header read, two prefetch reads and one read for every
+  word boundary that the bit position crosses, at most ceil(n(k) / 32), where
+  n(k) is the length of block k when it is loaded and 0 otherwise.
+
+If read i holds ``m_fuse_read`` high for R(i) cycles, with R(i) = 16 when the
+wait is low in its sixteenth cycle, the reload takes at most
+
+   FUSE_BLOCKS x (L + 92) + sum of (R(i) - 14) over the reads with R(i) > 16
+
+cycles. A read longer than the 16 cycles that the prefetch covers therefore
+costs at most its excess and two cycles to restart the rotation. When no read
+lasts more than R cycles (R > 16), slot k takes at most
+L + 92 + (4 + ceil(n(k) / 32)) x (R - 14) cycles, one directory read
+included, and the reload is the sum over the slots.
 
 11. Abort
 =========

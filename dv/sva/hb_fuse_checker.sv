@@ -117,8 +117,7 @@ module hb_fuse_checker #(
   end
 
   a_pulse_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fuse_prog && !pulse_end) |=> m_fuse_prog);
+  assert property (@(posedge clk) disable iff (!rst_n) (m_fuse_prog && !pulse_end) |=> m_fuse_prog);
 
   a_pulse_width :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,12 +160,10 @@ module hb_fuse_checker #(
   end
 
   a_read_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fuse_read && !read_end) |=> m_fuse_read);
+  assert property (@(posedge clk) disable iff (!rst_n) (m_fuse_read && !read_end) |=> m_fuse_read);
 
   a_read_width :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_end |=> (!m_fuse_read && !m_fuse_prog));
+  assert property (@(posedge clk) disable iff (!rst_n) read_end |=> (!m_fuse_read && !m_fuse_prog));
 
   // the read data is taken in the last cycle of the read
   a_read_sample :
