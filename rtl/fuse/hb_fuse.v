@@ -85,10 +85,10 @@ module hb_fuse #(
     end
   endfunction
 
-  // The reload takes FUSE_BLOCKS * (L + 92) cycles from the first cycle
-  // with rst_n high to the first cycle with fuse_ready high, whatever the
-  // fuse contents (L = CHAIN_BITS). This holds while hb_rep answers with
-  // ring_done within the reload drain after the last chain bit.
+  // With the wait low the reload takes FUSE_BLOCKS * (L + 92) cycles from
+  // the first cycle with rst_n high to the first cycle with fuse_ready high,
+  // whatever the fuse contents (L = CHAIN_BITS). This holds while hb_rep
+  // answers with ring_done within the reload drain after the last chain bit.
   localparam integer CHAIN_BITS = chain_length(MEMORIES);
   localparam integer STEP_BITS = $clog2(CHAIN_BITS + 1);
   localparam [STEP_BITS-1:0] STEP_TOTAL = CHAIN_BITS[STEP_BITS-1:0];

@@ -57,8 +57,8 @@ module hb_fuse_reload #(
   localparam [SLOT_BITS-1:0] SLOT_LAST = SLOT_LAST_INT[SLOT_BITS-1:0];
   localparam [SLOT_BITS-1:0] SLOT_ONE = 1;
 
-  // The reload waits this long after its last step so that a prefetch read
-  // started in that cycle has ended, which keeps the reload length fixed.
+  // The reload waits this long after its last step for a prefetch read
+  // started in that cycle, which keeps its length fixed with the wait low.
   localparam integer DRAIN_CYCLES_INT = HB_READ_RELOAD + 2;
   localparam [4:0] DRAIN_CYCLES = DRAIN_CYCLES_INT[4:0];
 
