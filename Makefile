@@ -18,7 +18,7 @@ CHECKED := $(SHIPPED) hb_bisr_net hb_bisr_formal
 # Yosys's abc stalls on a long TMPDIR.
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test coverage mutants formal synth pnr gate clean
+.PHONY: all lint elab test coverage mutants formal model synth pnr gate clean
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
@@ -32,6 +32,7 @@ lint:
 	  echo "lint: slang $$top"; \
 	  $(SLANG) -q -Werror -f $(FILELIST) --top $$top || status=1; \
 	done; \
+	$(MAKE) --no-print-directory tan-lint || status=1; \
 	exit $$status
 
 # ---------------------------------------------------------------- elab
@@ -53,7 +54,11 @@ elab:
 	  if grep -qi 'latch inferred' $$log; then \
 	    echo "elab: latch inferred in $$top"; status=1; fi; \
 	done; \
+	$(MAKE) --no-print-directory tan-elab || status=1; \
 	exit $$status
+
+# Access network builds, checked by the same tools (rtl/tan/tan.mk).
+include rtl/tan/tan.mk
 
 # ---------------------------------------------------------------- test
 # Top-level tests (dv/tests.mk) and the collector and analyzer unit bench
@@ -83,6 +88,10 @@ mutants:
 # SymbiYosys unit proofs on the formal build, one line per proof.
 formal:
 	@dv/formal/run_formal.sh
+
+# ---------------------------------------------------------------- model
+# Murphi models of the access network's link protocol (outside CI).
+include dv/protocol/model.mk
 
 # ---------------------------------------------------------------- synth
 # OpenROAD flow synthesis of the large build, slow-corner timing before
