@@ -219,10 +219,10 @@ every stage named in it is one flop.
      - s + T + 15 (FUSE_RSP down, present, drop, raise)
 
 A serializer takes a new packet while it sends the last flit of the previous
-one. The hub arbiter grants in round-robin order over port 0 request, port 0
-response, port 1 request, port 1 response and the merged response, starting
-after the last source granted, among the whole buffers whose class credit
-the hub holds. The root takes a REG_RSP in the first cycle it is whole. The
+one. The hub arbiter keeps one round-robin pointer per class, over the
+ports' request buffers and over the ports' response buffers followed by the
+merged response, and it alternates the classes when both have a packet,
+among the whole buffers whose class credit the hub holds. The root takes a REG_RSP in the first cycle it is whole. The
 leaf alternates between its own two classes when both are ready. The host
 may start a new access in the cycle after its REG_RSP is taken, and the
 leaf may offer the REG_RSP at once, which is more register traffic than the
@@ -273,34 +273,34 @@ Results are given in this table.
      - Worst wait
    * - 2
      - 27
-     - 51,571
-     - 76,495
+     - 107,398
+     - 154,676
      - 1 s
      - 27
    * - 3
      - 27
-     - 55,314
-     - 81,711
+     - 113,748
+     - 163,196
      - 1 s
      - 27
    * - 4
      - 27
-     - 59,341
-     - 87,311
-     - 1 s
+     - 120,622
+     - 172,404
+     - 2 s
      - 27
    * - 12
      - 31
-     - 97,256
-     - 139,245
-     - 2 s
-     - 28
+     - 187,428
+     - 259,550
+     - 3 s
+     - 31
 
 The worst wait was found by lowering BOUND until the assertion fired. The
-same search gave 27 cycles at T = 8 (bound 27), and the same worst cases at
-T = 3 and T = 12 with the leaf's turnaround cut to zero. At T = 12 the
-REG_RSP ahead of the request overlaps the running access, so the bound is
-three cycles above the worst case.
+same search gave 27 cycles at T = 8 (bound 27). The bound is reached at
+every T that was run, so it is exact for this tree. With one round-robin
+pointer over ports and classes together, an arbiter that the hub does not
+use, the worst wait at T = 12 was 28 cycles.
 
 3.4 Not covered
 ---------------
@@ -486,8 +486,9 @@ The models fix the following points, which the specification must state.
   arbiter, and the bound assumes none.
 - A serializer accepts the next packet while it sends the last flit of the
   current one.
-- Hub arbiter order: port 0 request, port 0 response, port 1 request and so
-  on, then the merged response, starting after the last source granted.
+- Hub arbiter order: one round-robin pointer per class, the merged
+  response last among the responses, and the classes alternate when both
+  have a packet.
 - The root pops its fuse buffer in the cycle the access starts, registers
   the window check in that cycle and drives the port from the next. The
   next pop is allowed in the first cycle the port is low again, so the
