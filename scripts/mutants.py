@@ -24,6 +24,12 @@ DRAW_SOURCE = "yes hamlet"
 DRAW_COUNT = {"control": 15, "datapath": 15}
 WAIVER_LIMIT = 2
 
+# Access network units, drawn apart from the controller with a source of
+# their own, so that the controller draw is left as it was.
+NETWORK_UNITS = ("tan_link", "tan_leaf", "tan_hub", "tan_root")
+NETWORK_SOURCE = "yes hamlet network"
+NETWORK_COUNT = {"control": 7, "datapath": 7}
+
 TITLE = ("# Deliberate test bugs: each row is a one-line RTL fault applied to a "
          "copy under build/mutants by scripts/mutants.py, never to the product.")
 COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "test",
@@ -71,6 +77,19 @@ TESTS = {
     ("csr", "datapath"): "small/registers:1",
 }
 ABORT_TESTS = {"csr": "small/abort:1", "fuse": "small/fuse_abort:1"}
+
+# Network runs of the stress bench, by unit and class
+NETWORK_TESTS = {
+    ("tan_link", "control"): "tan/random:14",
+    ("tan_link", "datapath"): "tan/random:15",
+    ("tan_leaf", "control"): "tan/first_cycle:1",
+    ("tan_leaf", "datapath"): "tan/random:16",
+    ("tan_hub", "control"): "tan/broadcast:1",
+    ("tan_hub", "datapath"): "tan/random:17",
+    ("tan_root", "control"): "tan/random:18",
+    ("tan_root", "datapath"): "tan/registers:1",
+}
+TESTS.update(NETWORK_TESTS)
 
 # ------------------------------------------------------------------ line scan
 SKIP_HEAD = re.compile(r"(module|endmodule|input|output|inout|reg|integer|genvar|"
@@ -169,22 +188,28 @@ def scan(path):
             head = None
 
 
-def candidates():
+def unit_folder(unit):
+    if unit in NETWORK_UNITS:
+        return os.path.join("rtl", "tan", unit[len("tan_"):])
+    return os.path.join("rtl", unit)
+
+
+def candidates(units=UNITS):
     pool = {"control": [], "datapath": []}
-    for unit in UNITS:
-        folder = os.path.join(ROOT, "rtl", unit)
+    for unit in units:
+        folder = os.path.join(ROOT, unit_folder(unit))
         for name in sorted(os.listdir(folder)):
             if not name.endswith(".v"):
                 continue
-            path = os.path.join("rtl", unit, name)
+            path = os.path.join(unit_folder(unit), name)
             for number, old, new, kind in scan(os.path.join(ROOT, path)):
                 pool[kind].append((unit, path, number, old, new))
     return pool
 
 
-def shuffled(items):
+def shuffled(items, source=DRAW_SOURCE):
     keys = ["%s:%d" % (item[1], item[2]) for item in items]
-    order = subprocess.run(["bash", "-c", "shuf --random-source=<(%s)" % DRAW_SOURCE],
+    order = subprocess.run(["bash", "-c", "shuf --random-source=<(%s)" % source],
                            input="\n".join(keys) + "\n", capture_output=True,
                            text=True, check=True).stdout.split()
     lookup = dict(zip(keys, items))
@@ -231,24 +256,32 @@ def shares(items, total):
 
 
 def draw(args):
-    if os.path.exists(TABLE) and not args.add:
+    if os.path.exists(TABLE) and not args.add and not args.network:
         sys.exit("mutants: %s exists, later draws only add rows (--add N)" % TABLE)
     comments, rows = read_table(TABLE) if os.path.exists(TABLE) else ([TITLE], [])
 
-    counts = dict(DRAW_COUNT)
+    # The network draws from its own units with its own source.
+    units, source, counts = UNITS, DRAW_SOURCE, dict(DRAW_COUNT)
+    network = args.network or bool(set(args.units or ()) & set(NETWORK_UNITS))
+    if network:
+        if set(args.units or NETWORK_UNITS) - set(NETWORK_UNITS):
+            sys.exit("mutants: network and controller units are drawn apart")
+        units, source, counts = NETWORK_UNITS, NETWORK_SOURCE, dict(NETWORK_COUNT)
+        if args.network and any(row["unit"] in NETWORK_UNITS for row in rows):
+            sys.exit("mutants: network rows exist, later draws only add rows (--add N)")
     if args.add:
         counts = {kind: (args.add if kind == args.kind else 0) for kind in counts}
     taken = {(row["file"], row["old"]) for row in rows}
     serial = max([int(row["id"][1:]) for row in rows] + [0])
-    pool = candidates()
+    pool = candidates(units)
 
     # A first draw gives each unit its share, a later one takes lines as they come.
     for kind in ("control", "datapath"):
         drawn = 0
         share = shares(pool[kind], counts[kind])
         if args.add:
-            share = {unit: counts[kind] for unit in (args.units or UNITS)}
-        for unit, path, number, text, new in shuffled(pool[kind]):
+            share = {unit: counts[kind] for unit in (args.units or units)}
+        for unit, path, number, text, new in shuffled(pool[kind], source):
             if drawn == counts[kind]:
                 break
             if (path, text) in taken or not share.get(unit):
@@ -286,9 +319,12 @@ def copy_tree(place):
 
 def bench(build):
     """Makefile fragment, jobs variable and binary of a build name: tb_small
-    style names are the top-level testbench, unit_small the unit bench."""
+    style names are the top-level testbench, unit_small the unit bench and
+    tan the access network stress bench."""
     if build.startswith("unit_"):
         return "dv/unit.mk", "UNIT_JOBS", "build/%s/Vtb_fc_ra" % build
+    if build == "tan":
+        return "dv/tan/tan_tests.mk", "TAN_JOBS", "build/tan_v2/stress/Vtb_tan_stress"
     return "dv/tests.mk", "TB_JOBS", "build/tb_%s/Vtb_%s" % (build, build)
 
 
@@ -350,12 +386,28 @@ engine smtbmc bitwuzla
 """
 
 
+def file_list(name):
+    """Verilog files of a file list, nested lists included."""
+    files = []
+    for line in open(os.path.join(ROOT, name)):
+        line = line.strip()
+        if line.startswith("-f "):
+            files += file_list(line[3:].strip())
+        elif line.endswith(".v"):
+            files.append(line)
+    return files
+
+
 def prove(place, row, timeout):
     """Equivalence of the unit with and without the change, by eqy, at the
-    default (large build) parameters."""
+    default (large build) parameters. A network unit is proved inside the
+    sixteen-leaf synthesis tree."""
     unit = "hb_" + row["unit"]
-    files = [line.strip() for line in open(os.path.join(ROOT, "rtl", unit + ".f"))
-             if line.strip().endswith(".v")]
+    if row["unit"] in NETWORK_UNITS:
+        unit = "hb_tan_synth"
+        files = file_list("rtl/hb_tan.f")
+    else:
+        files = file_list(os.path.join("rtl", unit + ".f"))
     # eqy:nomatch=a,b leaves the named internal nets unmatched, so that a net
     # whose value differs only where nothing reads it is proved through the
     # logic behind it
@@ -451,7 +503,7 @@ def run(args):
     if loose:
         sys.exit("mutants: rows %s are not in the committed table" % " ".join(loose))
     os.makedirs(WORK, exist_ok=True)
-    build_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+    build_jobs = args.build_jobs or max(1, (os.cpu_count() or 2) // args.jobs)
 
     # The baseline goes first in the queue and every verdict waits for it.
     passed = failed = waived_count = open_count = 0
@@ -501,11 +553,15 @@ def main():
     drawing = commands.add_parser("draw", help="draw lines into the table")
     drawing.add_argument("--add", type=int, default=0, help="rows to add to a table")
     drawing.add_argument("--kind", choices=DRAW_COUNT, default="control")
-    drawing.add_argument("--units", nargs="*", choices=UNITS)
+    drawing.add_argument("--units", nargs="*", choices=UNITS + NETWORK_UNITS)
+    drawing.add_argument("--network", action="store_true",
+                         help="first draw of the access network units")
     running = commands.add_parser("run", help="run mutants by unit or id")
     running.add_argument("select", nargs="*")
     running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     running.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    running.add_argument("--build-jobs", type=int, default=0,
+                         help="compiler jobs per build, the cores over --jobs if 0")
     running.add_argument("--trial", action="store_true",
                          help="run rows not yet committed and record nothing")
     args = parser.parse_args()
