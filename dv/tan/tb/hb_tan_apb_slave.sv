@@ -1,0 +1,107 @@
+// =============================================================================
+// hb_tan_apb_slave.sv : stand-in controller register port of one leaf
+// =============================================================================
+
+module hb_tan_apb_slave
+  import hb_tan_tb_pkg::*;
+  import hb_tan_stress_pkg::*;
+#(
+    parameter int LEAF = 0
+) (
+    hb_tan_leaf_if bus
+);
+  hb_tan_apb_slave_model model;
+  hb_tan_apb_transfer    current;
+  hb_tan_rng             rng;
+  longint unsigned       seed;
+  int                    reset_edges;      // consecutive edges with the controller in reset
+  int                    since_reset;      // edges since the controller reset was last seen
+  int                    since_net_reset;  // the same for the network reset
+  bit                    seen_reset;
+  bit                    in_access;
+  bit                    stall;
+
+  initial begin
+    seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    rng   = new(seed * 64'd7001 + 64'(LEAF) * 64'd131 + 64'd5);
+    model = new(LEAF, rng);
+    hb_tan_stress_pkg::slaves[LEAF] = model;
+    current = null;
+    in_access = 1'b0;
+    stall = 1'b0;
+    since_reset = 100;
+    since_net_reset = 100;
+  end
+
+  // PREADY follows the controller's reset, with wait states only while a
+  // test sets the model's wait_percent. Without them no draw is made, so
+  // the other tests keep their stimulus.
+  assign bus.pready = bus.ctrl_rst_n && !stall;
+
+  // Read data and error are set up at the setup edge for the access phase.
+  always @(posedge bus.clk) begin
+    if (!bus.rst_n) seen_reset = 1'b1;
+    if (seen_reset) begin
+      if (current != null && !bus.psel) begin
+        // The leaf may drop PSEL in the cycle in which either reset falls.
+        if (since_reset > 3 && since_net_reset > 3 && bus.rst_n && bus.ctrl_rst_n)
+          model.errors.push_back($sformatf("%s ended without PREADY", current.describe()));
+        current.end_cycle = bus.cycle + 1;
+        current = null;
+        in_access = 1'b0;
+      end
+
+      if (bus.psel && !bus.penable) begin
+        if (current != null)
+          model.errors.push_back($sformatf("%s followed by a setup phase", current.describe()));
+        current             = new();
+        current.leaf        = LEAF;
+        current.write       = bus.pwrite;
+        current.paddr       = bus.paddr;
+        current.pwdata      = bus.pwdata;
+        current.pstrb       = bus.pstrb;
+        current.pprot       = bus.pprot;
+        current.setup_cycle = bus.cycle + 1;
+        current.end_cycle   = -1;
+        model.log.push_back(current);
+        in_access = 1'b0;
+        if (reset_edges >= 3)
+          model.errors.push_back($sformatf("%s started in controller reset", current.describe()));
+        if (!bus.pwrite && bus.pstrb != 4'h0)
+          model.errors.push_back($sformatf("%s with strobes %h", current.describe(), bus.pstrb));
+        if (bus.pprot != 3'd0)
+          model.errors.push_back($sformatf("%s with PPROT %0d", current.describe(), bus.pprot));
+        bus.prdata  <= bus.pwrite ? 32'h0 : model.value(bus.paddr);
+        bus.pslverr <= model.refuses(bus.paddr);
+      end else if (bus.psel && bus.penable) begin
+        if (current == null) begin
+          model.errors.push_back($sformatf("leaf %0d access phase without setup at cycle %0d",
+                                           LEAF, bus.cycle + 1));
+        end else begin
+          if (bus.pwrite != current.write || bus.paddr != current.paddr ||
+              bus.pwdata != current.pwdata || bus.pstrb != current.pstrb)
+            model.errors.push_back($sformatf("%s changed in its access phase",
+                                             current.describe()));
+          if (in_access && reset_edges >= 3)
+            model.errors.push_back($sformatf("%s not ended after the controller reset",
+                                             current.describe()));
+          in_access = 1'b1;
+          if (bus.pready) begin
+            current.prdata    = bus.prdata;
+            current.pslverr   = bus.pslverr;
+            current.completed = 1'b1;
+            current.end_cycle = bus.cycle + 1;
+            if (current.write && !current.pslverr) model.apply(current);
+            current   = null;
+            in_access = 1'b0;
+          end
+        end
+      end
+    end
+    stall           <= bus.psel && model.wait_percent > 0 && rng.chance(model.wait_percent);
+    reset_edges     = bus.ctrl_rst_n ? 0 : reset_edges + 1;
+    since_reset     = bus.ctrl_rst_n ? since_reset + 1 : 0;
+    since_net_reset = bus.rst_n ? since_net_reset + 1 : 0;
+  end
+endmodule
