@@ -61,15 +61,18 @@ elab:
 include rtl/tan/tan.mk
 
 # ---------------------------------------------------------------- test
-# Top-level tests (dv/tests.mk) and the collector and analyzer unit bench
-# (dv/unit.mk). Both always run, and each prints its own count line.
+# Top-level tests (dv/tests.mk), the collector and analyzer unit bench
+# (dv/unit.mk) and the network stress bench (dv/tan/tan_tests.mk). Each
+# always runs and prints its own count line.
 include dv/tests.mk
 include dv/unit.mk
+include dv/tan/tan_tests.mk
 
 test:
 	@status=0; \
 	$(MAKE) --no-print-directory tb-test || status=1; \
 	$(MAKE) --no-print-directory unit-test || status=1; \
+	$(MAKE) --no-print-directory tan-test || status=1; \
 	exit $$status
 
 # ---------------------------------------------------------------- coverage
