@@ -2,7 +2,12 @@
 // hb_tan_stress.v : test tree with controller ports at the top
 // =============================================================================
 
-module hb_tan_stress (
+module hb_tan_stress #(
+    parameter integer         FUSE_ADDR_BITS  = 12,
+    parameter integer         MIN_WINDOW_BITS = 32,
+    parameter         [127:0] WIN_BASE        = {32'd4096, 32'd2048, 32'd512, 32'd0},
+    parameter         [127:0] WIN_SIZE        = {32'd4096, 32'd2048, 32'd1024, 32'd512}
+) (
     clk,
     rst_n,
     irq,
@@ -47,11 +52,8 @@ module hb_tan_stress (
   localparam integer LEAVES = 4;
   localparam integer FUSE_BOX_BITS = 8192;
   localparam integer BOX_ADDR_BITS = $clog2(FUSE_BOX_BITS);
-  localparam integer FUSE_ADDR_BITS = 12;
   localparam integer READ_CYCLES = 6;
   localparam integer PULSE_CYCLES = 12;
-  localparam [LEAVES*32-1:0] WIN_BASE = {32'd4096, 32'd2048, 32'd512, 32'd0};
-  localparam [LEAVES*32-1:0] WIN_SIZE = {32'd4096, 32'd2048, 32'd1024, 32'd512};
 
   // Hub A serves hub B on port 0 and leaves 2 and 3, hub B leaves 0 and 1.
   localparam integer HUB_A_PORTS = 3;
@@ -110,7 +112,7 @@ module hb_tan_stress (
   hb_tan_window_check #(
       .LEAVES       (LEAVES),
       .FUSE_BOX_BITS(FUSE_BOX_BITS),
-      .MIN_BITS     (32),
+      .MIN_BITS     (MIN_WINDOW_BITS),
       .WIN_BASE     (WIN_BASE),
       .WIN_SIZE     (WIN_SIZE)
   ) u_window_check ();

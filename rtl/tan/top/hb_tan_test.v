@@ -45,21 +45,12 @@ module hb_tan_test #(
   localparam integer BOX_ADDR_BITS = $clog2(FUSE_BOX_BITS);
   localparam integer FUSE_ADDR_BITS = 10;
   localparam integer CTRL_FUSE_BITS = 1 << FUSE_ADDR_BITS;
-  localparam integer READ_CYCLES = 6;
-  localparam integer PULSE_CYCLES = 12;
+  localparam integer WORD_ADDR = FUSE_ADDR_BITS - 5;
 
   // geometry of hb_bisr_small
   localparam integer MEMORIES = 4;
   localparam integer ROW_BITS = 9;
   localparam integer WORD_BITS = 64;
-
-  // Hub A serves hub B on port 0 and leaves 2 and 3, hub B leaves 0 and 1.
-  localparam integer HUB_A_PORTS = 3;
-  localparam [HUB_A_PORTS*8-1:0] HUB_A_LOW = {8'd3, 8'd2, 8'd0};
-  localparam [HUB_A_PORTS*8-1:0] HUB_A_HIGH = {8'd3, 8'd2, 8'd1};
-  localparam integer HUB_B_PORTS = 2;
-  localparam [HUB_B_PORTS*8-1:0] HUB_B_LOW = {8'd1, 8'd0};
-  localparam [HUB_B_PORTS*8-1:0] HUB_B_HIGH = {8'd1, 8'd0};
 
   // ---------------------------------------------------------------- ports
   input wire clk;
@@ -99,212 +90,93 @@ module hb_tan_test #(
   input wire [LEAVES-1:0] s_chain_so;
   output wire [LEAVES-1:0] m_chain_update;
 
-  // ---------------------------------------------------------------- build checks
-  hb_tan_window_check #(
-      .LEAVES       (LEAVES),
-      .FUSE_BOX_BITS(FUSE_BOX_BITS),
-      .MIN_BITS     (CTRL_FUSE_BITS),
-      .WIN_BASE     (WIN_BASE),
-      .WIN_SIZE     (WIN_SIZE)
-  ) u_window_check ();
+  // ---------------------------------------------------------------- network
+  wire [               LEAVES-1:0] ctrl_irq;
+  wire [               LEAVES-1:0] ctrl_ready;
+  wire [               LEAVES-1:0] apb_psel;
+  wire [               LEAVES-1:0] apb_penable;
+  wire [               LEAVES-1:0] apb_pwrite;
+  wire [            LEAVES*12-1:0] apb_paddr;
+  wire [            LEAVES*32-1:0] apb_pwdata;
+  wire [             LEAVES*4-1:0] apb_pstrb;
+  wire [             LEAVES*3-1:0] apb_pprot;
+  wire [            LEAVES*32-1:0] apb_prdata;
+  wire [               LEAVES-1:0] apb_pready;
+  wire [               LEAVES-1:0] apb_pslverr;
+  wire [               LEAVES-1:0] fuse_read;
+  wire [     LEAVES*WORD_ADDR-1:0] fuse_addr;
+  wire [            LEAVES*32-1:0] fuse_rdata;
+  wire [               LEAVES-1:0] fuse_prog;
+  wire [LEAVES*FUSE_ADDR_BITS-1:0] fuse_prog_addr;
+  wire [               LEAVES-1:0] fuse_wait;
 
-  hb_tan_range_check #(
-      .PORTS      (HUB_A_PORTS),
-      .PORT_LOW   (HUB_A_LOW),
-      .PORT_HIGH  (HUB_A_HIGH),
-      .PARENT_LOW (0),
-      .PARENT_HIGH(LEAVES - 1)
-  ) u_hub_a_check ();
-
-  hb_tan_range_check #(
-      .PORTS      (HUB_B_PORTS),
-      .PORT_LOW   (HUB_B_LOW),
-      .PORT_HIGH  (HUB_B_HIGH),
-      .PARENT_LOW ({24'd0, HUB_A_LOW[7:0]}),
-      .PARENT_HIGH({24'd0, HUB_A_HIGH[7:0]})
-  ) u_hub_b_check ();
-
-  // ---------------------------------------------------------------- links
-  wire                root_dn_valid;
-  wire [         7:0] root_dn_flit;
-  wire                root_up_valid;
-  wire [         7:0] root_up_flit;
-  wire [         1:0] root_up_credit;
-  wire                root_irq;
-  wire                root_ready;
-
-  wire                hub_b_dn_valid;
-  wire [         7:0] hub_b_dn_flit;
-  wire                hub_b_up_valid;
-  wire [         7:0] hub_b_up_flit;
-  wire [         1:0] hub_b_up_credit;
-  wire                hub_b_irq;
-  wire                hub_b_ready;
-
-  wire [  LEAVES-1:0] leaf_dn_valid;
-  wire [LEAVES*8-1:0] leaf_dn_flit;
-  wire [  LEAVES-1:0] leaf_up_valid;
-  wire [LEAVES*8-1:0] leaf_up_flit;
-  wire [LEAVES*2-1:0] leaf_up_credit;
-  wire [  LEAVES-1:0] leaf_irq;
-  wire [  LEAVES-1:0] leaf_ready;
-
-  // ---------------------------------------------------------------- root
-  hb_tan_root #(
-      .LEAVES            (LEAVES),
-      .FUSE_BOX_BITS     (FUSE_BOX_BITS),
-      .WIN_BASE          (WIN_BASE),
-      .WIN_SIZE          (WIN_SIZE),
-      .READ_CYCLES_RESET (READ_CYCLES),
-      .PULSE_CYCLES_RESET(PULSE_CYCLES)
-  ) u_root (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .irq             (irq),
-      .ready           (ready),
-      .s_apb_psel      (s_apb_psel),
-      .s_apb_penable   (s_apb_penable),
-      .s_apb_pwrite    (s_apb_pwrite),
-      .s_apb_paddr     (s_apb_paddr),
-      .s_apb_pwdata    (s_apb_pwdata),
-      .s_apb_pstrb     (s_apb_pstrb),
-      .s_apb_pprot     (s_apb_pprot),
-      .s_apb_prdata    (s_apb_prdata),
-      .s_apb_pready    (s_apb_pready),
-      .s_apb_pslverr   (s_apb_pslverr),
-      .m_dn_valid      (root_dn_valid),
-      .m_dn_flit       (root_dn_flit),
-      .m_up_valid      (root_up_valid),
-      .m_up_flit       (root_up_flit),
-      .m_up_credit     (root_up_credit),
-      .m_irq           (root_irq),
-      .m_ready         (root_ready),
-      .m_fuse_read     (m_fuse_read),
-      .m_fuse_addr     (m_fuse_addr),
-      .s_fuse_rdata    (s_fuse_rdata),
-      .m_fuse_prog     (m_fuse_prog),
-      .m_fuse_prog_addr(m_fuse_prog_addr)
+  // Every window must hold its controller's whole fuse array, or a block
+  // cut at the window edge would burn a header at every later insertion.
+  hb_tan_stress #(
+      .FUSE_ADDR_BITS (FUSE_ADDR_BITS),
+      .MIN_WINDOW_BITS(CTRL_FUSE_BITS),
+      .WIN_BASE       (WIN_BASE),
+      .WIN_SIZE       (WIN_SIZE)
+  ) u_network (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .irq                  (irq),
+      .ready                (ready),
+      .s_apb_psel           (s_apb_psel),
+      .s_apb_penable        (s_apb_penable),
+      .s_apb_pwrite         (s_apb_pwrite),
+      .s_apb_paddr          (s_apb_paddr),
+      .s_apb_pwdata         (s_apb_pwdata),
+      .s_apb_pstrb          (s_apb_pstrb),
+      .s_apb_pprot          (s_apb_pprot),
+      .s_apb_prdata         (s_apb_prdata),
+      .s_apb_pready         (s_apb_pready),
+      .s_apb_pslverr        (s_apb_pslverr),
+      .m_fuse_read          (m_fuse_read),
+      .m_fuse_addr          (m_fuse_addr),
+      .s_fuse_rdata         (s_fuse_rdata),
+      .m_fuse_prog          (m_fuse_prog),
+      .m_fuse_prog_addr     (m_fuse_prog_addr),
+      .ctrl_rst_n           (ctrl_rst_n),
+      .ctrl_irq             (ctrl_irq),
+      .ctrl_ready           (ctrl_ready),
+      .m_apb_psel           (apb_psel),
+      .m_apb_penable        (apb_penable),
+      .m_apb_pwrite         (apb_pwrite),
+      .m_apb_paddr          (apb_paddr),
+      .m_apb_pwdata         (apb_pwdata),
+      .m_apb_pstrb          (apb_pstrb),
+      .m_apb_pprot          (apb_pprot),
+      .m_apb_prdata         (apb_prdata),
+      .m_apb_pready         (apb_pready),
+      .m_apb_pslverr        (apb_pslverr),
+      .s_ctrl_fuse_read     (fuse_read),
+      .s_ctrl_fuse_addr     (fuse_addr),
+      .s_ctrl_fuse_rdata    (fuse_rdata),
+      .s_ctrl_fuse_prog     (fuse_prog),
+      .s_ctrl_fuse_prog_addr(fuse_prog_addr),
+      .s_ctrl_fuse_wait     (fuse_wait)
   );
 
-  // ---------------------------------------------------------------- hubs
-  hb_tan_hub #(
-      .PORTS    (HUB_A_PORTS),
-      .PORT_LOW (HUB_A_LOW),
-      .PORT_HIGH(HUB_A_HIGH)
-  ) u_hub_a (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_dn_valid (root_dn_valid),
-      .s_dn_flit  (root_dn_flit),
-      .s_up_valid (root_up_valid),
-      .s_up_flit  (root_up_flit),
-      .s_up_credit(root_up_credit),
-      .s_irq      (root_irq),
-      .s_ready    (root_ready),
-      .m_dn_valid ({leaf_dn_valid[3], leaf_dn_valid[2], hub_b_dn_valid}),
-      .m_dn_flit  ({leaf_dn_flit[31:16], hub_b_dn_flit}),
-      .m_up_valid ({leaf_up_valid[3], leaf_up_valid[2], hub_b_up_valid}),
-      .m_up_flit  ({leaf_up_flit[31:16], hub_b_up_flit}),
-      .m_up_credit({leaf_up_credit[7:4], hub_b_up_credit}),
-      .m_irq      ({leaf_irq[3], leaf_irq[2], hub_b_irq}),
-      .m_ready    ({leaf_ready[3], leaf_ready[2], hub_b_ready})
-  );
-
-  hb_tan_hub #(
-      .PORTS    (HUB_B_PORTS),
-      .PORT_LOW (HUB_B_LOW),
-      .PORT_HIGH(HUB_B_HIGH)
-  ) u_hub_b (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_dn_valid (hub_b_dn_valid),
-      .s_dn_flit  (hub_b_dn_flit),
-      .s_up_valid (hub_b_up_valid),
-      .s_up_flit  (hub_b_up_flit),
-      .s_up_credit(hub_b_up_credit),
-      .s_irq      (hub_b_irq),
-      .s_ready    (hub_b_ready),
-      .m_dn_valid (leaf_dn_valid[1:0]),
-      .m_dn_flit  (leaf_dn_flit[15:0]),
-      .m_up_valid (leaf_up_valid[1:0]),
-      .m_up_flit  (leaf_up_flit[15:0]),
-      .m_up_credit(leaf_up_credit[3:0]),
-      .m_irq      (leaf_irq[1:0]),
-      .m_ready    (leaf_ready[1:0])
-  );
-
-  // ---------------------------------------------------------------- leaves and controllers
+  // ---------------------------------------------------------------- controllers
   genvar k;
   generate
-    for (k = 0; k < LEAVES; k = k + 1) begin : g_leaf
-      wire                      ctrl_irq;
-      wire                      ctrl_ready;
-      wire                      apb_psel;
-      wire                      apb_penable;
-      wire                      apb_pwrite;
-      wire [              11:0] apb_paddr;
-      wire [              31:0] apb_pwdata;
-      wire [               3:0] apb_pstrb;
-      wire [               2:0] apb_pprot;
-      wire [              31:0] apb_prdata;
-      wire                      apb_pready;
-      wire                      apb_pslverr;
-      wire                      fuse_read;
-      wire [FUSE_ADDR_BITS-6:0] fuse_addr;
-      wire [              31:0] fuse_rdata;
-      wire                      fuse_prog;
-      wire [FUSE_ADDR_BITS-1:0] fuse_prog_addr;
-      wire                      fuse_wait;
-
-      hb_tan_leaf #(
-          .LEAF_ID       (k),
-          .FUSE_ADDR_BITS(FUSE_ADDR_BITS)
-      ) u_leaf (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .s_dn_valid      (leaf_dn_valid[k]),
-          .s_dn_flit       (leaf_dn_flit[k*8+:8]),
-          .s_up_valid      (leaf_up_valid[k]),
-          .s_up_flit       (leaf_up_flit[k*8+:8]),
-          .s_up_credit     (leaf_up_credit[k*2+:2]),
-          .s_irq           (leaf_irq[k]),
-          .s_ready         (leaf_ready[k]),
-          .ctrl_rst_n      (ctrl_rst_n[k]),
-          .ctrl_irq        (ctrl_irq),
-          .ctrl_ready      (ctrl_ready),
-          .m_apb_psel      (apb_psel),
-          .m_apb_penable   (apb_penable),
-          .m_apb_pwrite    (apb_pwrite),
-          .m_apb_paddr     (apb_paddr),
-          .m_apb_pwdata    (apb_pwdata),
-          .m_apb_pstrb     (apb_pstrb),
-          .m_apb_pprot     (apb_pprot),
-          .m_apb_prdata    (apb_prdata),
-          .m_apb_pready    (apb_pready),
-          .m_apb_pslverr   (apb_pslverr),
-          .s_fuse_read     (fuse_read),
-          .s_fuse_addr     (fuse_addr),
-          .s_fuse_rdata    (fuse_rdata),
-          .s_fuse_prog     (fuse_prog),
-          .s_fuse_prog_addr(fuse_prog_addr),
-          .s_fuse_wait     (fuse_wait)
-      );
-
+    for (k = 0; k < LEAVES; k = k + 1) begin : g_controller
       hb_bisr_net u_bisr (
           .clk             (clk),
           .rst_n           (ctrl_rst_n[k]),
-          .ready           (ctrl_ready),
-          .irq             (ctrl_irq),
-          .s_apb_psel      (apb_psel),
-          .s_apb_penable   (apb_penable),
-          .s_apb_pwrite    (apb_pwrite),
-          .s_apb_paddr     (apb_paddr),
-          .s_apb_pwdata    (apb_pwdata),
-          .s_apb_pstrb     (apb_pstrb),
-          .s_apb_pprot     (apb_pprot),
-          .s_apb_prdata    (apb_prdata),
-          .s_apb_pready    (apb_pready),
-          .s_apb_pslverr   (apb_pslverr),
+          .ready           (ctrl_ready[k]),
+          .irq             (ctrl_irq[k]),
+          .s_apb_psel      (apb_psel[k]),
+          .s_apb_penable   (apb_penable[k]),
+          .s_apb_pwrite    (apb_pwrite[k]),
+          .s_apb_paddr     (apb_paddr[k*12+:12]),
+          .s_apb_pwdata    (apb_pwdata[k*32+:32]),
+          .s_apb_pstrb     (apb_pstrb[k*4+:4]),
+          .s_apb_pprot     (apb_pprot[k*3+:3]),
+          .s_apb_prdata    (apb_prdata[k*32+:32]),
+          .s_apb_pready    (apb_pready[k]),
+          .s_apb_pslverr   (apb_pslverr[k]),
           .m_mem_ce        (m_mem_ce[k*MEMORIES+:MEMORIES]),
           .m_mem_we        (m_mem_we[k]),
           .m_mem_addr      (m_mem_addr[k*(ROW_BITS+4)+:ROW_BITS+4]),
@@ -316,12 +188,12 @@ module hb_tan_test #(
           .m_chain_si      (m_chain_si[k]),
           .s_chain_so      (s_chain_so[k]),
           .m_chain_update  (m_chain_update[k]),
-          .m_fuse_read     (fuse_read),
-          .m_fuse_addr     (fuse_addr),
-          .s_fuse_rdata    (fuse_rdata),
-          .m_fuse_prog     (fuse_prog),
-          .m_fuse_prog_addr(fuse_prog_addr),
-          .s_fuse_wait     (fuse_wait)
+          .m_fuse_read     (fuse_read[k]),
+          .m_fuse_addr     (fuse_addr[k*WORD_ADDR+:WORD_ADDR]),
+          .s_fuse_rdata    (fuse_rdata[k*32+:32]),
+          .m_fuse_prog     (fuse_prog[k]),
+          .m_fuse_prog_addr(fuse_prog_addr[k*FUSE_ADDR_BITS+:FUSE_ADDR_BITS]),
+          .s_fuse_wait     (fuse_wait[k])
       );
     end
   endgenerate
