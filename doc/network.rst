@@ -590,16 +590,19 @@ drives the fuse box port for it. Its bound uses the terms of this table.
 
 The bound is
 
-   W <= (H + 1) D + (N - 2 + H) P + H Lr
+   W <= (H + 1) D + 1 + (N - 2 + H) P + H Lr
 
-The first term is the transit on an idle network. The second counts the
+The first two terms are the transit on an idle network, in which the last
+hop takes one cycle more than the others because the root checks the window
+in a registered stage before it drives the port. The third counts the
 accesses served ahead: every other leaf has at most one request ahead, and
 every hub level above the leaf's own hub adds one more, because a request
 buffered there before the leaf asked is served first and its leaf may ask
-again. The third counts one REG_RSP that the arbiter of each hub level can
+again. The last counts one REG_RSP that the arbiter of each hub level can
 send ahead of the request. For the test and stress builds (T = 12, so
-P = 13) the bound is 82 cycles for leaves 0 and 1 (H = 2) and 57 cycles for
-leaves 2 and 3 (H = 1).
+P = 13) the bound is 83 cycles for leaves 0 and 1 (H = 2) and 58 cycles for
+leaves 2 and 3 (H = 1). The cycle model of the hub's up path has no window
+stage, so its own bound lacks the added cycle.
 
 The controller sees the wait from its request to the cycle in which the leaf
 drops ``s_fuse_wait``. That adds one cycle at the leaf before the first

@@ -373,7 +373,10 @@ flight, so there is at most one such packet per level.
 For the model's tree (N = 2, H = 1) the bound is 27 cycles for T up to 8,
 and the model found 27, so the bound is exact there. For the test build
 (READ_CYCLES 6, PULSE_CYCLES 12, so T = 12 and P = 13) it gives 82 cycles
-for leaves 0 and 1 (H = 2) and 57 cycles for leaves 2 and 3 (H = 1).
+for leaves 0 and 1 (H = 2) and 57 cycles for leaves 2 and 3 (H = 1). The
+root of the RTL checks the window in a registered stage that the model does
+not have, so the network specification adds one cycle to the bound, and the
+stress tests measure against that.
 
 5. Counterexamples
 ==================

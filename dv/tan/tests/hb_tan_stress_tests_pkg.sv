@@ -24,6 +24,12 @@ package hb_tan_stress_tests_pkg;
   `include "hb_tan_test_fuse_wait.sv"
   `include "hb_tan_test_fuse_latency.sv"
   `include "hb_tan_test_first_cycle.sv"
+  `include "hb_tan_test_model_base.sv"
+  `include "hb_tan_test_model_raise_during_discard.sv"
+  `include "hb_tan_test_model_stale_response.sv"
+  `include "hb_tan_test_model_long_count.sv"
+  `include "hb_tan_test_model_held_across_reset.sv"
+  `include "hb_tan_test_model_worst_wait.sv"
 
   function automatic hb_tan_test_base create(string name, hb_tan_stress_env env);
     case (name)
@@ -65,6 +71,26 @@ package hb_tan_stress_tests_pkg;
       end
       "first_cycle": begin
         hb_tan_test_first_cycle test = new(env);
+        return test;
+      end
+      "model_raise_during_discard": begin
+        hb_tan_test_model_raise_during_discard test = new(env);
+        return test;
+      end
+      "model_stale_response": begin
+        hb_tan_test_model_stale_response test = new(env);
+        return test;
+      end
+      "model_long_count": begin
+        hb_tan_test_model_long_count test = new(env);
+        return test;
+      end
+      "model_held_across_reset": begin
+        hb_tan_test_model_held_across_reset test = new(env);
+        return test;
+      end
+      "model_worst_wait": begin
+        hb_tan_test_model_worst_wait test = new(env);
         return test;
       end
       default: return null;
