@@ -1,28 +1,49 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_tests.sh : run the top-level tests on both builds
+# run_tests.sh : run the top-level tests on every build
 # =============================================================================
-# Arguments are test:seed runs. Without arguments the list comes from
+# Arguments are test:seed runs for the large and the small build, then
+# --net and the runs of the net build. Without arguments both lists come from
 # dv/tests.mk. Each run writes its own coverage data file.
 
 set -u
 cd "$(dirname "$0")/.."
 
-runs=("$@")
-if [ ${#runs[@]} -eq 0 ]; then
+runs=()
+net_runs=()
+if [ $# -eq 0 ]; then
   read -r -a runs <<< "$(make --no-print-directory -s -f dv/tests.mk tb-list)"
+  read -r -a net_runs <<< "$(make --no-print-directory -s -f dv/tests.mk tb-net-list)"
+else
+  target=runs
+  for arg in "$@"; do
+    if [ "$arg" = "--net" ]; then
+      target=net_runs
+    elif [ $target = runs ]; then
+      runs+=("$arg")
+    else
+      net_runs+=("$arg")
+    fi
+  done
 fi
 
 known_file=dv/known_failures.txt
 jobs=${TB_RUN_JOBS:-$(nproc)}
-mkdir -p build/tb_large/logs build/tb_small/logs build/tb_large/coverage build/tb_small/coverage
+for build in large small net; do
+  mkdir -p build/tb_${build}/logs build/tb_${build}/coverage
+done
 
 # --------------------------------------------------------------- job list
 commands=()
 labels=()
 logs=()
-for build in large small; do
-  for run in "${runs[@]}"; do
+for build in large small net; do
+  if [ $build = net ]; then
+    build_runs=("${net_runs[@]}")
+  else
+    build_runs=("${runs[@]}")
+  fi
+  for run in "${build_runs[@]}"; do
     name=${run%%:*}
     seed=${run##*:}
     log=build/tb_${build}/logs/${name}_${seed}.log

@@ -49,6 +49,7 @@ endfunction
 class hb_build_cfg;
   string name;
   bit    is_large;
+  bit    fuse_wait;
   int    spare_rows;
   int    spare_cols;
   int    memories;
@@ -65,9 +66,11 @@ class hb_build_cfg;
   int    sr_m      [16];
   int    sc_m      [16];
 
-  function new(bit is_large);
-    this.is_large = is_large;
-    name       = is_large ? "large" : "small";
+  // The net build is the small one with the fuse wait brought out.
+  function new(bit is_large, bit fuse_wait = 1'b0);
+    this.is_large  = is_large;
+    this.fuse_wait = fuse_wait;
+    name       = fuse_wait ? "net" : is_large ? "large" : "small";
     spare_rows = is_large ? 5 : 3;
     spare_cols = is_large ? 5 : 3;
     memories   = is_large ? 16 : 4;
@@ -89,6 +92,12 @@ class hb_build_cfg;
 
   function int segment_bits(int m);
     return sr_m[m] * (1 + row_bits) + sc_m[m] * (1 + col_bits);
+  endfunction
+
+  function int chain_bits();
+    int total = 0;
+    for (int m = 0; m < memories; m++) total += segment_bits(m);
+    return total;
   endfunction
 
   function int entries(int m);

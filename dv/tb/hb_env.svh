@@ -14,6 +14,7 @@ class hb_env;
   bit              use_irq;
   bit [2:0]        options;
   longint          reload_cycles = -1;
+  longint          last_reload;
 
   // Reads and writes per address of the march program, March C- after reset
   int              march_reads = 5;
@@ -125,18 +126,36 @@ class hb_env;
     #1 vif.rst_n = 1'b1;
   endtask
 
+  // FUSE_BLOCKS x (L + 92) cycles from the first cycle with rst_n high
+  function longint nominal_reload();
+    return longint'(build.fuse_blocks) * (build.chain_bits() + 92);
+  endfunction
+
   // The reload takes the same time whatever the fuses hold, so every reload
-  // of one run is compared with the first.
+  // of one run is compared with the first and with the nominal length.
+  // Behind a leaf an answer after the own count can stretch the reload, so
+  // only a reload without one is held to those figures.
   task wait_ready();
     longint start = vif.cycle;
+    longint taken;
     int     waited = 0;
     while (vif.ready !== 1'b1 && waited < wait_limit) begin
       @(posedge vif.clk);
       waited++;
     end
     stop_on_hang(vif.ready === 1'b1, "ready after reset");
-    if (reload_cycles < 0) reload_cycles = vif.cycle - start;
-    else void'(sb.compare(vif.cycle - start, reload_cycles, "reload cycles"));
+    taken = vif.cycle - start;
+    if (fuse.latency != null && fuse.latency.late_since_reset > 0) begin
+      void'(sb.check(taken >= nominal_reload(), $sformatf(
+                     "reload of %0d cycles with %0d late answers at least %0d", taken,
+                     fuse.latency.late_since_reset, nominal_reload())));
+      last_reload = taken;
+    end else begin
+      if (reload_cycles < 0) reload_cycles = taken;
+      else void'(sb.compare(taken, reload_cycles, "reload cycles"));
+      void'(sb.compare(taken, nominal_reload(), "reload cycles against FUSE_BLOCKS x (L + 92)"));
+      last_reload = taken;
+    end
     for (int m = 0; m < build.memories; m++)
       void'(sb.check(same_bits(srams[m].shift_reg, srams[m].active_reg),
                      $sformatf("memory %0d repair applied after reload", m)));

@@ -13,6 +13,15 @@ class hb_fuse_model;
   int    pulse_address[$];
   string errors[$];
 
+  // Set only by a model that answers with a wait, as a leaf does. The
+  // overdue flags mark an access held by wait after the own count, and
+  // pulse_started holds the cycle in which each pulse rose.
+  hb_fuse_latency latency;
+  longint         cycle;
+  bit             overdue_read;
+  bit             overdue_pulse;
+  longint         pulse_started[$];
+
   function new(int fuse_bits, int access_cycles, int pulse_cycles);
     this.fuse_bits     = fuse_bits;
     this.access_cycles = access_cycles;
@@ -44,6 +53,7 @@ class hb_fuse_model;
     reprogrammed = 0;
     reads        = 0;
     pulse_address.delete();
+    pulse_started.delete();
     errors.delete();
   endfunction
 

@@ -1,7 +1,8 @@
 // =============================================================================
 // hb_tb_body.svh : testbench body shared by the build tops
 // =============================================================================
-// Expects BUILD_LARGE, MEMORIES, ROW_BITS, COL_BITS, WORD_BITS, FUSE_BITS.
+// Expects BUILD_LARGE, FUSE_WAIT, MEMORIES, ROW_BITS, COL_BITS, WORD_BITS,
+// FUSE_BITS.
 
 localparam int FUSE_ADDR_BITS = $clog2(FUSE_BITS);
 
@@ -27,6 +28,7 @@ logic [FUSE_ADDR_BITS-6:0]     m_fuse_addr;
 logic [31:0]                   s_fuse_rdata;
 logic                          m_fuse_prog;
 logic [FUSE_ADDR_BITS-1:0]     m_fuse_prog_addr;
+logic                          s_fuse_wait;
 logic [MEMORIES:0]             chain;
 
 assign clk              = tb_if.clk;
@@ -74,19 +76,47 @@ for (genvar m = 0; m < MEMORIES; m++) begin : g_memory
 end
 
 // ------------------------------------------------------------- fuse array
-hb_fuse_array #(
-    .FUSE_BITS    (FUSE_BITS),
-    .ACCESS_CYCLES(5),
-    .PULSE_CYCLES (8)
-) u_fuse (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .read           (m_fuse_read),
-    .address        (m_fuse_addr),
-    .read_data      (s_fuse_rdata),
-    .program_pulse  (m_fuse_prog),
-    .program_address(m_fuse_prog_addr)
-);
+if (FUSE_WAIT) begin : g_leaf
+  hb_fuse_leaf #(
+      .FUSE_BITS    (FUSE_BITS),
+      .ACCESS_CYCLES(5),
+      .PULSE_CYCLES (8)
+  ) u_fuse (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready          (ready),
+      .read           (m_fuse_read),
+      .address        (m_fuse_addr),
+      .read_data      (s_fuse_rdata),
+      .program_pulse  (m_fuse_prog),
+      .program_address(m_fuse_prog_addr),
+      .waiting        (s_fuse_wait),
+      .psel           (tb_if.psel),
+      .penable        (tb_if.penable),
+      .pwrite         (tb_if.pwrite),
+      .paddr          (tb_if.paddr),
+      .pwdata         (tb_if.pwdata),
+      .pstrb          (tb_if.pstrb),
+      .pready         (tb_if.pready),
+      .pslverr        (tb_if.pslverr)
+  );
+end else begin : g_array
+  hb_fuse_array #(
+      .FUSE_BITS    (FUSE_BITS),
+      .ACCESS_CYCLES(5),
+      .PULSE_CYCLES (8)
+  ) u_fuse (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read           (m_fuse_read),
+      .address        (m_fuse_addr),
+      .read_data      (s_fuse_rdata),
+      .program_pulse  (m_fuse_prog),
+      .program_address(m_fuse_prog_addr)
+  );
+
+  assign s_fuse_wait = 1'b0;
+end
 
 // --------------------------------------------------------------- coverage
 `ifdef HB_COVER
@@ -107,13 +137,13 @@ initial begin
   void'($value$plusargs("TEST=%s", name));
   void'($value$plusargs("SEED=%d", seed));
   wait (tb_if.cycle >= limit);
-  $display("FAIL %s/%s seed=%0d: cycle limit %0d reached", BUILD_LARGE ? "large" : "small", name,
-           seed, limit);
+  $display("FAIL %s/%s seed=%0d: cycle limit %0d reached",
+           FUSE_WAIT ? "net" : BUILD_LARGE ? "large" : "small", name, seed, limit);
   $fatal(1, "cycle limit");
 end
 
 initial begin
-  static hb_tb_pkg::hb_build_cfg build = new(BUILD_LARGE);
+  static hb_tb_pkg::hb_build_cfg build = new(BUILD_LARGE, FUSE_WAIT);
   static bit                     passed;
   #1;
   hb_tests_pkg::run(tb_if, build, passed);

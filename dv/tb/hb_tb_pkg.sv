@@ -21,6 +21,7 @@ package hb_tb_pkg;
   `include "hb_rng.svh"
   `include "hb_build_cfg.svh"
   `include "hb_sram_model.svh"
+  `include "hb_fuse_latency.svh"
   `include "hb_fuse_model.svh"
 
   // Macro and fuse models register here at time zero.

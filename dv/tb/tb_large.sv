@@ -4,6 +4,7 @@
 
 module tb_large;
   localparam bit BUILD_LARGE = 1'b1;
+  localparam bit FUSE_WAIT   = 1'b0;
   localparam int MEMORIES    = 16;
   localparam int ROW_BITS    = 10;
   localparam int COL_BITS    = 10;

@@ -4,6 +4,7 @@
 
 module tb_small;
   localparam bit BUILD_LARGE = 1'b0;
+  localparam bit FUSE_WAIT   = 1'b0;
   localparam int MEMORIES    = 4;
   localparam int ROW_BITS    = 9;
   localparam int COL_BITS    = 9;

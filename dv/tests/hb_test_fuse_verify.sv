@@ -36,6 +36,10 @@ class hb_test_fuse_verify extends hb_test_periphery;
     // is the longest pulse that still programs nothing.
     short_pulse = env.seed % 2 == 1 ? 0 : fuse.pulse_cycles - 1;
     env.fuse_timing = {16'(short_pulse), 16'h0010};
+
+    // Behind a leaf a late answer would stretch the pulse until it programs,
+    // so the answers are kept within the short pulse.
+    if (fuse.latency != null) fuse.latency.cap = short_pulse == 0 ? 1 : short_pulse;
     env.write_reg(REG_IRQ_STATUS, 32'hF);
     env.start_session(1 << m, 1'b1);
     do begin
@@ -67,6 +71,7 @@ class hb_test_fuse_verify extends hb_test_periphery;
     // The uncommitted block left nothing behind, so the next programming
     // takes the same header and commits.
     env.fuse_timing = 32'h0040_0010;
+    if (fuse.latency != null) fuse.latency.cap = 0;
     env.run_session(1 << m, 1'b1, status);
     env.check_memory(m, state, status, 1'b1);
     expect_state(state, RES_PASS, "rerun with the repair applied");

@@ -39,6 +39,7 @@ package hb_tests_pkg;
   `include "hb_tests_group.svh"
   `include "hb_tests_periphery.svh"
   `include "hb_tests_analyzer.svh"
+  `include "hb_tests_wait.svh"
   `include "hb_test_cov_fuse_verify.sv"
   `include "hb_test_cov_fuse_abort.sv"
   `include "hb_test_cov_seed_overflow.sv"
@@ -132,6 +133,7 @@ package hb_tests_pkg;
         if (test == null) test = create_group(name, env);
         if (test == null) test = create_periphery(name, env);
         if (test == null) test = create_analyzer(name, env);
+        if (test == null) test = create_wait(name, env);
         return test;
       end
     endcase
