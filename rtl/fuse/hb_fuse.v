@@ -35,6 +35,7 @@ module hb_fuse #(
     output wire                         m_fuse_read,
     output wire [$clog2(FUSE_BITS)-6:0] m_fuse_addr,
     input  wire [                 31:0] s_fuse_rdata,
+    input  wire                         s_fuse_wait,
     output wire                         m_fuse_prog,
     output wire [$clog2(FUSE_BITS)-1:0] m_fuse_prog_addr,
 
@@ -146,6 +147,7 @@ module hb_fuse #(
   wire                      window_have_second;
   wire                      window_full;
   wire                      window_pending;
+  wire                      window_stream_ready;
   wire                      window_req;
   wire [FUSE_WORD_BITS-1:0] window_addr;
 
@@ -225,6 +227,7 @@ module hb_fuse #(
       .req        (read_req),
       .req_addr   (read_addr),
       .req_cycles (read_cycles),
+      .fuse_wait  (s_fuse_wait),
       .busy       (read_busy),
       .sample     (read_sample),
       .done       (read_done),
@@ -241,6 +244,7 @@ module hb_fuse #(
       .start           (pulse_start),
       .start_addr      (window_position),
       .pulse_cycles    (fuse_pulse_cycles),
+      .fuse_wait       (s_fuse_wait),
       .ready           (pulse_ready),
       .m_fuse_prog     (m_fuse_prog),
       .m_fuse_prog_addr(m_fuse_prog_addr)
@@ -276,6 +280,7 @@ module hb_fuse #(
       .take_two         (window_take_two),
       .full             (window_full),
       .pending          (window_pending),
+      .stream_ready     (window_stream_ready),
       .rd_req           (window_req),
       .rd_addr          (window_addr),
       .rd_sample        (read_sample),
@@ -462,7 +467,9 @@ module hb_fuse #(
   );
 
   // ---------------------------------------------------------- rotations
-  // Paced rotations step only while no token or pulse is outstanding.
+  // Paced rotations step only while no token or pulse is outstanding, and
+  // reload rotations only while the window holds the bits of every step in
+  // flight.
   assign steps_zero = (steps_left_reg == {STEP_BITS{1'b0}});
   assign ring_finished = ring_done_seen_reg || m_ring_done;
   assign rotation_idle = !ring_step_reg && !m_ring_valid && !token_any && !encoder_busy;
@@ -471,7 +478,8 @@ module hb_fuse #(
   assign pace_ready = rotation_idle && pulse_ready && !pulse_start;
   assign rotate_go = reload_rotate_go || program_rotate_go;
 
-  wire step_now = rotating_reg && !rotate_go && !steps_zero && (!paced || pace_ready);
+  wire step_now = rotating_reg && !rotate_go && !steps_zero && (!paced || pace_ready) &&
+                  (ready || window_stream_ready);
 
   always @(posedge clk) begin
     if (!rst_n) begin
