@@ -132,29 +132,30 @@ class hb_env;
   endfunction
 
   // The reload takes the same time whatever the fuses hold, so every reload
-  // of one run is compared with the first and with the nominal length.
+  // of one run, counted from the release of the reset, is compared with the
+  // first and with the nominal length.
   // Behind a leaf an answer after the own count can stretch the reload, so
   // only a reload without one is held to those figures.
   task wait_ready();
-    longint start = vif.cycle;
     longint taken;
     int     waited = 0;
+    bit     measured = vif.ready !== 1'b1;
     while (vif.ready !== 1'b1 && waited < wait_limit) begin
       @(posedge vif.clk);
       waited++;
     end
     stop_on_hang(vif.ready === 1'b1, "ready after reset");
-    taken = vif.cycle - start;
-    if (fuse.latency != null && fuse.latency.late_since_reset > 0) begin
+    taken = vif.cycle - vif.released;
+    last_reload = taken;
+    if (!measured) sb.note("reload already finished, its length is not measured");
+    else if (fuse.latency != null && fuse.latency.late_since_reset > 0) begin
       void'(sb.check(taken >= nominal_reload(), $sformatf(
                      "reload of %0d cycles with %0d late answers at least %0d", taken,
                      fuse.latency.late_since_reset, nominal_reload())));
-      last_reload = taken;
     end else begin
       if (reload_cycles < 0) reload_cycles = taken;
       else void'(sb.compare(taken, reload_cycles, "reload cycles"));
       void'(sb.compare(taken, nominal_reload(), "reload cycles against FUSE_BLOCKS x (L + 92)"));
-      last_reload = taken;
     end
     for (int m = 0; m < build.memories; m++)
       void'(sb.check(same_bits(srams[m].shift_reg, srams[m].active_reg),

@@ -185,13 +185,15 @@ module hb_fuse_leaf
         end
       end
 
-      // new access
+      // A leaf would not see a request without a low cycle before it and
+      // would hang, so it is reported once and taken to keep the run going.
       if (state == IDLE && request) begin
-        if (fresh) take(program_pulse);
-        else if (!previous_low)
+        if (!fresh)
           model.errors.push_back($sformatf("%s of %0d started with no low cycle before it",
                                            kind_name(program_pulse),
                                            current_address(program_pulse)));
+        if (!fresh) rise = cycle;
+        take(program_pulse);
       end
 
       if (state == ASKED && cycle >= answer_at) begin

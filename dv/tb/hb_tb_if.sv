@@ -25,10 +25,15 @@ interface hb_tb_if;
   logic        pslverr;
 
   longint      cycle;
+  longint      released;
 
   initial cycle = 0;
+  initial released = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // first cycle with rst_n high after the last reset
+  always @(posedge clk) if (rst_n !== 1'b1) released <= cycle + 1;
 endinterface
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */
