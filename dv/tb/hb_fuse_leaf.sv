@@ -163,7 +163,11 @@ module hb_fuse_leaf
         rise  = cycle;
       end
 
-      if (state == ORPHAN && cycle > answer_at) state = IDLE;
+      // The root has already pulsed the array for an orphan pulse, in full.
+      if (state == ORPHAN && cycle > answer_at) begin
+        if (is_pulse) model.pulse(access_address, PULSE_CYCLES);
+        state = IDLE;
+      end
 
       // access in progress
       if (state == ASKED || state == ANSWERED) begin

@@ -9,6 +9,7 @@
 `include "hb_test_wait_reload.sv"
 `include "hb_test_wait_latency.sv"
 `include "hb_test_wait_insertions.sv"
+`include "hb_test_wait_program_latency.sv"
 
 function automatic hb_test_base create_wait(string name, hb_env env);
   case (name)
@@ -34,6 +35,10 @@ function automatic hb_test_base create_wait(string name, hb_env env);
     end
     "wait_insertions": begin
       hb_test_wait_insertions test = new(env);
+      return test;
+    end
+    "wait_program_latency": begin
+      hb_test_wait_program_latency test = new(env);
       return test;
     end
     default: return null;
