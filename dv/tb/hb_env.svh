@@ -135,7 +135,8 @@ class hb_env;
   // of one run, counted from the release of the reset, is compared with the
   // first and with the nominal length.
   // Behind a leaf an answer after the own count can stretch the reload, so
-  // only a reload without one is held to those figures.
+  // such a reload is held between the nominal length and that length plus
+  // R - 14 for every reload read of R > 16 cycles.
   task wait_ready();
     longint taken;
     int     waited = 0;
@@ -152,6 +153,9 @@ class hb_env;
       void'(sb.check(taken >= nominal_reload(), $sformatf(
                      "reload of %0d cycles with %0d late answers at least %0d", taken,
                      fuse.latency.late_since_reset, nominal_reload())));
+      void'(sb.check(taken <= nominal_reload() + fuse.latency.reload_excess, $sformatf(
+                     "reload of %0d cycles within %0d + %0d, the excess of the long reads", taken,
+                     nominal_reload(), fuse.latency.reload_excess)));
     end else begin
       if (reload_cycles < 0) reload_cycles = taken;
       else void'(sb.compare(taken, reload_cycles, "reload cycles"));

@@ -24,8 +24,10 @@ class hb_fuse_latency;
   int    long_draws;
   int    longest;
 
-  // answers after the own count since the last reset
+  // answers after the own count since the last reset, and the sum of
+  // R - 14 over the reload reads that lasted R > 16 cycles
   int    late_since_reset;
+  int    reload_excess;
 
   function new(longint unsigned seed);
     reseed(seed);

@@ -56,6 +56,7 @@ module hb_fuse_leaf
 
   // access as the leaf took it
   bit              is_pulse;
+  bit              reload_read;
   int              access_address;
   int              own;
   longint          answer_at;
@@ -109,6 +110,7 @@ module hb_fuse_leaf
           kind_name(is_pulse), access_address, length, expected - rise + 1, own,
           answer_at - rise + 1));
     if (is_pulse) model.pulse(access_address, length);
+    if (reload_read && length > RELOAD_READ) model.latency.reload_excess += length - 14;
   endfunction
 
   function automatic void take(bit pulse);
@@ -116,6 +118,7 @@ module hb_fuse_leaf
     is_pulse       = pulse;
     access_address = current_address(pulse);
     own            = own_count(pulse);
+    reload_read    = !pulse && !ready;
     latency        = model.latency.draw(own);
     answer_at      = cycle + latency - 1;
     fresh          = 1'b0;
@@ -141,6 +144,7 @@ module hb_fuse_leaf
         model.errors.push_back("fuse access during reset");
       if (!rst_n) seen_reset = 1'b1;
       if (!rst_n) model.latency.late_since_reset = 0;
+      if (!rst_n) model.latency.reload_excess = 0;
 
       // A reset before the answer leaves the request in flight, and the
       // answer is discarded when it comes.
