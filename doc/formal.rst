@@ -288,3 +288,217 @@ table.
    * - ``a_pulse_in_window``
      - every pulse lies in the window copied when it was fixed, as in
        fuse_window
+
+6. Access network
+=================
+
+Three properties of the access network are proved on a small network build,
+``hb_tan_formal`` (``rtl/tan/top/hb_tan_formal.v``, file list
+``rtl/hb_tan_formal.f``). It holds the root, one hub of two ports and two
+leaves, with the parameters of this table. Its leaves address 256 fuse bits,
+more than either window, so a controller can ask for bits that the root must
+refuse.
+
+.. list-table:: Formal network build
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parameter
+     - Value
+   * - ``LEAVES``
+     - 2, leaf 0 on hub port 0 and leaf 1 on hub port 1
+   * - ``FUSE_BOX_BITS``
+     - 256
+   * - ``WIN_BASE``, ``WIN_SIZE``
+     - leaf 0 at (64, 64), leaf 1 at (128, 128)
+   * - ``READ_CYCLES_RESET``, ``PULSE_CYCLES_RESET``
+     - 2, 3
+   * - leaf ``FUSE_ADDR_BITS``
+     - 8
+
+6.1 Proofs
+----------
+
+The harness ``dv/formal/hb_tan_net_formal.sv`` instantiates the build, and
+each proof selects its part of the harness with a define, as fc_unique and
+fc_latency do. The host port, both leaves' APB slaves and fuse requesters,
+both controller resets, the fuse box read data, the sidebands and the network
+reset are free inputs, constrained only by the assumptions of section 6.2.
+The proofs are listed in this table, with their run times from ``make
+formal`` on the shared machine.
+
+.. list-table:: Network proofs run by make formal
+   :header-rows: 1
+   :widths: 12 46 14 16 12
+
+   * - Proof
+     - Property
+     - Engine
+     - Reach
+     - Time
+   * - tan_window
+     - every fuse box pulse, and every read, lies in the window of the leaf
+       whose FUSE_REQ was last popped from the root's request buffer
+     - abc pdr
+     - unbounded
+     - 8 s
+   * - tan_answer
+     - per leaf, a request is in flight from the cycle its link takes the
+       FUSE_REQ to the cycle the last flit of a FUSE_RSP is captured at the
+       leaf; no FUSE_REQ is taken while one is in flight, no FUSE_RSP
+       arrives without one in flight, and every FUSE_RSP that arrives carries
+       the leaf's identifier
+     - smtbmc yices
+     - unbounded, k-induction depth 12
+     - 8 s
+   * - tan_credit
+     - on each of the three links and for each class, no flit of a packet is
+       captured while the class buffer is full, the child end never holds two
+       credits, and held credit, returned credit, credit pulse, packet in
+       flight and buffered packet add up to one
+     - abc pdr
+     - unbounded
+     - 32 s
+
+The requester of an access in tan_window is tracked in the harness from the
+identifier of the FUSE_REQ at the root's buffer when it is popped, not from
+the server's own registers. A network reset clears the tracked requester and
+every count, because it clears every node.
+
+tan_answer is proved by k-induction with lemmas, each proved in the same run.
+They state where a request of each leaf is (on the leaf's link, in the hub's
+buffer, between hub and root, in the root's buffer, in an access, in the
+response register or on its way down), that exactly as many of these places
+are taken as the leaf has requests in flight, and that the leaf waits exactly
+while one is in flight. Further lemmas carry the flit position of every
+packet from its sender to each receiver, keep the hub's held grant on one
+source that has a packet, keep the root's identifiers below LEAVES and hold
+a register access to one place in the network. The lemmas read registers of
+the root, hub, leaves and link ends by name.
+
+The safety parts are proved unbounded. That every request is answered is a
+liveness property and is not proved, and no bounded response time is checked
+by formal.
+
+6.2 Assumptions
+---------------
+
+The network reset is asserted in the first cycle and is free after it. The
+controller resets are free in every cycle. The other assumptions are listed
+in this table.
+
+.. list-table:: Assumptions of the network harness
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Proof
+     - Assumption
+     - Reason
+   * - all
+     - an access phase (PENABLE high) follows a setup phase or an access
+       phase without PREADY, and PSEL, PENABLE, PWRITE, PADDR, PWDATA and
+       PSTRB are held from the setup phase to PREADY, also across a network
+       reset
+     - APB4 protocol of the host, which does not see the network reset
+       (network specification, section 4.1)
+   * - all
+     - a requester whose request saw wait high keeps its read or program
+       request and its address, unless its controller is in reset, and a
+       request that saw wait low is low in the next cycle
+     - the controller holds a fuse access until wait is low and drops both
+       requests for at least a cycle between accesses (network
+       specification, section 6.2)
+   * - tan_answer
+     - the host never addresses identifier 254
+     - see section 6.4
+
+The leaves' APB slaves are free, including PREADY, so a register access may
+wait without bound. No bound on the slave's answer is assumed, because no
+response time is checked. The fuse box read data, the host's PPROT and every
+sideband are free. The host may write FUSE_TIMING at any time, so accesses of
+up to 65,535 pulse cycles are covered.
+
+6.3 Vacuity
+-----------
+
+A cover run made by hand with BMC on the tan_answer environment
+(``HB_TAN_COVER``, depth 45) reached, from reset, a refused request at step
+15, a pulse in each leaf's window at step 16, a FUSE_REQ and a REG_RSP both
+buffered in the hub at step 18, a FUSE_RSP at each leaf at step 25 and a
+host register access answered by a leaf at step 26.
+
+Each proof was also run by hand on a scratch copy of one unit with one fault,
+and none of them passed, as this table gives.
+
+.. list-table:: Fault runs
+   :header-rows: 1
+   :widths: 14 52 34
+
+   * - Proof
+     - Fault
+     - Result
+   * - tan_window
+     - the window check of a program accepts bit ``size`` (``<=``)
+     - FAIL, a_pulse_in_window at step 16
+   * - tan_credit
+     - the child end does not spend the response-class credit
+     - FAIL, a_conservation of leaf 0's link at step 11
+   * - tan_answer
+     - the server answers with the identifier in its check stage instead of
+       the access's identifier
+     - UNKNOWN (induction fails), and BMC with the lemmas turned into covers
+       fails a_answer_expected at step 32
+
+6.4 Limits
+----------
+
+The proofs hold for the formal build only: one hub level, two leaves and the
+windows above. Deeper trees, more ports per hub and full-size windows rest on
+the simulation checker of section 6.5.
+
+tan_answer leaves out broadcast writes. Their merged responses would need
+lemmas for the hub's pending bits and merge register, which were not written.
+Broadcasts are covered by tan_window and tan_credit, which assume nothing
+about the host's identifiers, and by the network tests with the simulation
+checker.
+
+The lemmas of tan_answer name internal registers and nets of every unit, so a
+renamed register or a changed pipeline needs the harness to follow. The
+proofs read the units through ``read_slang`` with partial buffer writes tied
+to zero in the lanes that are never written (``setundef -zero`` after the
+``$shiftx`` cells are mapped), because the AIGER back end refuses x bits.
+
+6.5 Simulation checker
+----------------------
+
+``dv/tan/sva/hb_tan_net_checker.sv`` states the three properties as
+concurrent assertions. It is bound into ``hb_tan_stress``, which the test
+build ``hb_tan_test`` wraps, so every network test checks them on all six
+links and four leaves of that tree. The assertions are listed in this table.
+
+.. list-table:: Assertions of hb_tan_net_checker
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``a_net_pulse_in_window``, ``a_net_read_in_window``
+     - as tan_window, against the build's ``WIN_BASE`` and ``WIN_SIZE``
+   * - ``a_net_one_request``, ``a_net_answer_expected``,
+       ``a_net_answer_to_requester``
+     - as tan_answer, for every leaf
+   * - ``a_net_no_write_when_full``, ``a_net_credit_at_most_one``,
+       ``a_net_conservation``
+     - as tan_credit, for every link and class
+
+The stress build with the checker passed the runs random:11, reset_program:1,
+refusals:1 and broadcast:1. A copy of the checker with every window halved
+failed a_net_pulse_in_window in random:11, so the checker is active.
+
+6.6 Results
+-----------
+
+``make formal`` passed all ten proofs in 79 seconds of wall time, the three
+network proofs at the run times of section 6.1. ``make tan-lint`` and ``make
+tan-elab`` pass with the formal build in their list. No bug of the network
+units was found.

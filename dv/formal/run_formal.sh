@@ -11,7 +11,10 @@ export TMPDIR=/tmp
 # proof name, one .sby file each in dv/formal, the longest first
 PROOFS=(
   fc_unique
+  tan_credit
+  tan_answer
   ra_latency
+  tan_window
   fuse_window
   bist_latency
   cmp_latency

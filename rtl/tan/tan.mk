@@ -13,7 +13,8 @@ TAN_CHECKERS      := dv/tan/sva/hb_tan_hub_checker.sv
 # The test build carries the controllers, so it reads its own list.
 TAN_BUILDS := hb_tan_test:$(TAN_TEST_FILELIST) \
               hb_tan_stress:$(TAN_FILELIST) \
-              hb_tan_synth:$(TAN_FILELIST)
+              hb_tan_synth:$(TAN_FILELIST) \
+              hb_tan_formal:rtl/hb_tan_formal.f
 
 # Leaf 3 of the test build gets a 512-bit window, below its controller's
 # 1,024 fuse bits, which the build must refuse.
