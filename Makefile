@@ -62,17 +62,20 @@ include rtl/tan/tan.mk
 
 # ---------------------------------------------------------------- test
 # Top-level tests (dv/tests.mk), the collector and analyzer unit bench
-# (dv/unit.mk) and the network stress bench (dv/tan/tan_tests.mk). Each
+# (dv/unit.mk), the network stress bench (dv/tan/tan_tests.mk) and the
+# network test build with four controllers (dv/tan/sys/tan_sys.mk). Each
 # always runs and prints its own count line.
 include dv/tests.mk
 include dv/unit.mk
 include dv/tan/tan_tests.mk
+include dv/tan/sys/tan_sys.mk
 
 test:
 	@status=0; \
 	$(MAKE) --no-print-directory tb-test || status=1; \
 	$(MAKE) --no-print-directory unit-test || status=1; \
 	$(MAKE) --no-print-directory tan-test || status=1; \
+	$(MAKE) --no-print-directory tan-sys-test || status=1; \
 	exit $$status
 
 # ---------------------------------------------------------------- coverage
