@@ -27,6 +27,17 @@ $(shell mkdir -p $(COVERAGE_DIR); \
 $(TB_BINARY_large) $(TB_BINARY_small) $(UNIT_BINARY_large) $(UNIT_BINARY_small): \
     $(COVERAGE_RECORD) dv/coverage.vlt
 
+# ------------------------------------------------------------ network bench
+# The network stress bench keeps its own runs and known failures.
+ifndef TAN_TESTS_INCLUDED
+include dv/tan/tan_tests.mk
+endif
+
+TAN_BINARY := $(TAN_BUILD)/stress/Vtb_tan_stress
+TAN_KNOWN  := dv/tan/known_failures.txt
+
+$(TAN_BINARY): $(COVERAGE_RECORD)
+
 # ------------------------------------------------------------------ run data
 # One data file per run, named after the run. run_tests.sh and run_unit.sh
 # write the same files, so a run of make test is reused while its data file
@@ -36,6 +47,9 @@ unit_coverage_file = build/unit_$(1)/coverage/$(subst /,_,$(subst :,_,$(2))).dat
 
 COVERAGE_TB_DATA   := $(foreach build,large small,$(foreach run,$(HB_TESTS),$(call tb_coverage_file,$(build),$(run))))
 COVERAGE_UNIT_DATA := $(foreach build,large small,$(foreach run,$(UNIT_RUNS),$(call unit_coverage_file,$(build),$(run))))
+
+tan_coverage_file = $(TAN_BUILD)/coverage/$(subst :,_,$(1)).dat
+COVERAGE_TAN_DATA := $(foreach run,$(TAN_TESTS),$(call tan_coverage_file,$(run)))
 
 # A run that ends without writing its data leaves no file, and the report
 # fails on it, so the recipe itself ignores the exit status.
@@ -62,30 +76,57 @@ $(call unit_coverage_file,$(1),$(2)): $(UNIT_BINARY_$(1))
 	    > build/unit_$(1)/logs/$(subst /,_,$(word 1,$(subst :, ,$(2))))_$(word 2,$(subst :, ,$(2))).log 2>&1
 endef
 
+define tan_coverage_rule
+$(call tan_coverage_file,$(1)): $(TAN_BINARY)
+	@mkdir -p $(TAN_BUILD)/coverage $(TAN_BUILD)/logs
+	@rm -f $$@
+	@echo "coverage: run tan/$(1)"
+	-@$(TAN_BINARY) +TEST=$(word 1,$(subst :, ,$(1))) +SEED=$(word 2,$(subst :, ,$(1))) \
+	    +verilator+seed+$(word 2,$(subst :, ,$(1))) +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$$@ \
+	    > $(TAN_BUILD)/logs/stress_$(subst :,_,$(1)).log 2>&1
+endef
+
 $(foreach build,large small,$(foreach run,$(sort $(HB_TESTS)),$(eval $(call tb_coverage_rule,$(build),$(run)))))
 $(foreach build,large small,$(foreach run,$(sort $(UNIT_RUNS)),$(eval $(call unit_coverage_rule,$(build),$(run)))))
+$(foreach run,$(sort $(TAN_TESTS)),$(eval $(call tan_coverage_rule,$(run))))
 
-.PHONY: coverage coverage-data
+.PHONY: coverage coverage-data coverage-tan-data
 coverage-data: $(COVERAGE_TB_DATA) $(COVERAGE_UNIT_DATA)
+coverage-tan-data: $(COVERAGE_TAN_DATA)
 
 # ------------------------------------------------------------------ report
 # The report takes each data file with its binary and fails on a missing or
-# stale one. Runs named in dv/known_failures.txt are reported without data.
+# stale one. Runs named in dv/known_failures.txt, or for the network bench in
+# dv/tan/known_failures.txt, are reported without data. A failed network
+# build leaves the controller runs to go on.
 coverage:
-	@start=$$(date +%s); \
+	@start=$$(date +%s); data=; \
 	if $(MAKE) --no-print-directory tb-build unit-build > $(COVERAGE_DIR)/build.log 2>&1; then \
-	  $(MAKE) --no-print-directory -k -j $(COVERAGE_RUN_JOBS) coverage-data; \
+	  data=coverage-data; \
 	else \
 	  echo "coverage: a build failed, see $(COVERAGE_DIR)/build.log"; \
+	fi; \
+	if $(MAKE) --no-print-directory $(TAN_BINARY) > $(COVERAGE_DIR)/build_tan.log 2>&1; then \
+	  data="$$data coverage-tan-data"; \
+	else \
+	  echo "coverage: the network build failed, see $(COVERAGE_DIR)/build_tan.log"; \
+	fi; \
+	if [ -n "$$data" ]; then \
+	  $(MAKE) --no-print-directory -k -j $(COVERAGE_RUN_JOBS) $$data; \
 	fi; \
 	printf '%s\n' $(foreach build,large small,$(foreach run,$(HB_TESTS),\
 	  "$(build)/$(run) $(TB_BINARY_$(build)) $(call tb_coverage_file,$(build),$(run))")) \
 	  $(foreach build,large small,$(foreach run,$(UNIT_RUNS),\
 	  "unit_$(build)/$(run) $(UNIT_BINARY_$(build)) $(call unit_coverage_file,$(build),$(run))")) \
+	  $(foreach run,$(TAN_TESTS),\
+	  "stress/$(run) $(TAN_BINARY) $(call tan_coverage_file,$(run)) $(TAN_KNOWN)") \
 	  > $(COVERAGE_DIR)/runs.txt; \
 	scripts/coverage_report.py --runs $(COVERAGE_DIR)/runs.txt --since $$start \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --known dv/known_failures.txt \
 	  --target $(COVERAGE_TARGET) --flags '$(COVERAGE_FLAGS)' --out $(COVERAGE_DIR); \
 	status=$$?; \
 	scripts/cover_report.py --holes build/tb_large/coverage build/tb_small/coverage || status=1; \
+	scripts/cover_report.py --holes $$(for file in $(COVERAGE_TAN_DATA); do \
+	  [ -f $$file ] && echo tan=$$file; done) || status=1; \
 	exit $$status

@@ -18,7 +18,7 @@ EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
-def read_points(path, totals):
+def read_points(path, totals, sources):
     with open(path, encoding="utf-8", errors="replace") as data:
         for number, line in enumerate(data, 1):
             line = line.rstrip("\n")
@@ -31,6 +31,7 @@ def read_points(path, totals):
                           if "\x02" in field)
             if fields.get("t") != "covergroup":
                 continue
+            sources.add(os.path.basename(fields.get("f", "")))
             name = fields.get("h", "")
             name = re.sub(r"^__vlAnonCG_", "", name)
             totals[name] += int(match.group(2))
@@ -58,7 +59,8 @@ def read_exclusions():
             sys.exit("cover_report: %s:%d: file:kind:snippet and a reason expected"
                      % (EXCLUSIONS, number))
         if parts[1] == "covergroup":
-            rules.append({"build": "*", "bin": parts[2], "reason": fields[1], "used": False})
+            rules.append({"build": "*", "file": parts[0], "bin": parts[2], "reason": fields[1],
+                          "used": False})
     return rules
 
 
@@ -73,34 +75,44 @@ def excluded(rules, build, name):
 def main():
     parser = argparse.ArgumentParser(description="Covergroup bins and holes of coverage data.")
     parser.add_argument("paths", nargs="*", default=[os.path.join(ROOT, "build", "cover")],
-                        help="coverage data files, or folders searched for tb_*/cov/*.dat")
+                        help="coverage data files, or folders searched for tb_*/cov/*.dat; "
+                             "build=path names the build of its files")
     parser.add_argument("--holes", action="store_true", help="print only the holes")
     args = parser.parse_args()
 
     files = []
-    for path in args.paths:
+    labels = {}
+    for argument in args.paths:
+        match = re.match(r"^(\w+)=(.+)$", argument)
+        path = match.group(2) if match else argument
         if os.path.isdir(path):
             found = sorted(glob.glob(os.path.join(path, "**", "cov", "*.dat"), recursive=True))
-            files += found or sorted(glob.glob(os.path.join(path, "*.dat")))
+            found = found or sorted(glob.glob(os.path.join(path, "*.dat")))
         elif os.path.isfile(path):
-            files.append(path)
+            found = [path]
         else:
             sys.exit("cover_report: %s not found" % path)
+        for name in found:
+            files.append(name)
+            labels[name] = match.group(1) if match else build_of(name)
     if not files:
         sys.exit("cover_report: no coverage data files found")
 
+    # An exclusion applies only to the covergroup files in the data, so the
+    # network and the controller can be reported apart.
     builds = collections.OrderedDict()
+    sources = set()
     for path in files:
-        totals = builds.setdefault(build_of(path), collections.Counter())
-        read_points(path, totals)
+        totals = builds.setdefault(labels[path], collections.Counter())
+        read_points(path, totals, sources)
     if not any(builds.values()):
         sys.exit("cover_report: the data files hold no covergroup bins")
 
-    rules = read_exclusions()
+    rules = [rule for rule in read_exclusions() if rule["file"] in sources]
     bins = hit = waived = holes = 0
     failed_builds = set()
     for build, totals in builds.items():
-        print("== %s build (%d files)" % (build, sum(build_of(f) == build for f in files)))
+        print("== %s build (%d files)" % (build, sum(labels[f] == build for f in files)))
         for name in sorted(totals):
             count = totals[name]
             bins += 1

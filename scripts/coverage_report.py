@@ -13,6 +13,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 UNITS = ("hb_bist", "hb_cmp", "hb_fc", "hb_ra", "hb_rep", "hb_fuse", "hb_csr")
+TAN_UNITS = ("hb_tan_link", "hb_tan_leaf", "hb_tan_hub", "hb_tan_root")
 METRICS = ("lines", "branches")
 
 # Point kinds of Verilator line coverage (the o field). A block is the body
@@ -31,15 +32,18 @@ class CoverageError(Exception):
 
 # ------------------------------------------------------------------ runs
 def read_runs(path):
+    """Run, binary, data file and, where the bench keeps its own, the file
+    of known failures."""
     runs = collections.OrderedDict()
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             fields = text.split()
             if not fields:
                 continue
-            if len(fields) != 3:
-                raise CoverageError("%s:%d: expected run, binary and data file" % (path, number))
-            runs.setdefault(fields[0], (fields[1], fields[2]))
+            if len(fields) not in (3, 4):
+                raise CoverageError("%s:%d: expected run, binary, data file and an optional "
+                                    "known failure file" % (path, number))
+            runs.setdefault(fields[0], (fields[1], fields[2], fields[3] if len(fields) == 4 else None))
     if not runs:
         raise CoverageError("%s lists no runs" % path)
     return runs
@@ -77,7 +81,8 @@ def check_runs(runs, known, since):
     left_out = []
     problems = []
     reused = 0
-    for label, (binary, data) in runs.items():
+    bench_known = {}
+    for label, (binary, data, known_path) in runs.items():
         reason = None
         if not os.path.exists(binary):
             reason = "binary %s is missing" % binary
@@ -92,7 +97,16 @@ def check_runs(runs, known, since):
             if os.path.getmtime(data) < since:
                 reused += 1
             continue
-        known_failure = None if label.startswith("unit_") else known_reason(known, label)
+        if known_path is not None:
+            if known_path not in bench_known:
+                if not os.path.exists(known_path):
+                    raise CoverageError("known failure file %s is missing" % known_path)
+                bench_known[known_path] = read_known(known_path)
+            known_failure = known_reason(bench_known[known_path], label)
+        elif label.startswith("unit_"):
+            known_failure = None
+        else:
+            known_failure = known_reason(known, label)
         if known_failure is not None:
             left_out.append("%s: %s (known failure: %s)" % (label, reason, known_failure))
         else:
@@ -191,15 +205,18 @@ def aggregate(raw):
 
 
 def unit_of(path):
-    """hb_<folder> for RTL under rtl/<folder>/, and the unit a checker or
-    covergroup file names for the rest (hb_fuse_checker.sv: hb_fuse)."""
+    """hb_<folder> for RTL under rtl/<folder>/, hb_tan_<folder> under
+    rtl/tan/<folder>/, and the unit a checker or covergroup file names for
+    the rest (hb_fuse_checker.sv: hb_fuse)."""
     parts = os.path.normpath(path).split(os.sep)
     if "rtl" in parts:
         index = parts.index("rtl")
+        if parts[index + 1:index + 2] == ["tan"] and index + 3 < len(parts):
+            return "hb_tan_" + parts[index + 2]
         if index + 2 < len(parts):
             return "hb_" + parts[index + 1]
     base = os.path.basename(path)
-    for unit in UNITS:
+    for unit in TAN_UNITS + UNITS:
         if base.startswith(unit + "_") or base.startswith(unit + "."):
             return unit
     return "other"
@@ -334,6 +351,20 @@ def write_holes(points, source, path):
                 ",".join(str(n) for n in sorted(point.lines)), text))
 
 
+def print_table(metrics, checked, unchecked, width):
+    print("%-*s %17s %8s %17s %8s" % (width, "Unit", "Lines hit", "", "Branches hit", ""))
+    for unit in checked + unchecked:
+        if unit not in metrics:
+            continue
+        row = metrics[unit]
+        cells = []
+        for metric in METRICS:
+            hit, total = row[metric]
+            cells.append("%8d / %6d %7.1f%%" % (hit, total, percent(hit, total)))
+        note = "" if unit in checked else "  (not checked)"
+        print("%-*s %s %s%s" % (width, unit, cells[0], cells[1], note))
+
+
 # ------------------------------------------------------------------ main
 def main():
     parser = argparse.ArgumentParser()
@@ -375,21 +406,15 @@ def main():
         print("coverage: one of its points was hit; a branch is an if or else arm (an empty")
         print("coverage: else included), an else-if arm, a case item or a side of ?:")
         print("")
-        print("%-8s %17s %8s %17s %8s" % ("Unit", "Lines hit", "", "Branches hit", ""))
-        for unit in UNITS + tuple(sorted(set(metrics) - set(UNITS))):
-            if unit not in metrics:
-                continue
-            row = metrics[unit]
-            cells = []
-            for metric in METRICS:
-                hit, total = row[metric]
-                cells.append("%8d / %6d %7.1f%%" % (hit, total, percent(hit, total)))
-            note = "" if unit in UNITS else "  (not checked)"
-            print("%-8s %s %s%s" % (unit, cells[0], cells[1], note))
+        network = tuple(sorted(u for u in metrics if u.startswith("hb_tan_")))
+        others = tuple(sorted(set(metrics) - set(UNITS) - set(network)))
+        print_table(metrics, UNITS, others, 8)
+        print("")
+        print_table(metrics, TAN_UNITS, tuple(u for u in network if u not in TAN_UNITS), 12)
         print("")
 
         # ------------------------------------------------------- checks
-        for unit in UNITS:
+        for unit in UNITS + TAN_UNITS:
             for metric in METRICS:
                 hit, total = metrics.get(unit, {}).get(metric, (0, 0))
                 if total == 0:

@@ -7,8 +7,8 @@ class hb_tan_test_held_access extends hb_tan_test_reset_access;
     super.new(env);
   endfunction
 
-  // Reads only, because a root write met by the reset would leave the
-  // register to either side of it.
+  // The root access is a read, because a root write met by the reset would
+  // leave the register on either side of it.
   task body();
     bit [31:0] data;
     bit        error;
