@@ -354,6 +354,13 @@ between any two accesses, a read and a pulse are never high together, and
 the address is stable for the whole access. Only the network reset cuts a
 pulse short.
 
+The counters count an access when it starts. After a refusal, REFUSED_ID
+changes one cycle after the request leaves the buffer, IRQ_STATUS.REFUSED
+two cycles after and REFUSED three cycles after, so each is current before
+the refused FUSE_RSP reaches its leaf. FUSE_TIMING reads back as written,
+and the clamp of READ_CYCLES and PULSE_CYCLES is applied when an access
+starts.
+
 4.4 Down sender
 ---------------
 
@@ -444,6 +451,12 @@ A reset of the network alone, or of one controller alone, has the outcomes
 listed in this table. No network port accepts a transfer while the network
 is in reset: PREADY is low, every link valid and credit is low, the leaves'
 APB ports are idle, the wait outputs are high and the fuse box port is low.
+As in the controller, PREADY, the leaves' PSEL and PENABLE, the wait outputs
+and the fuse box strobes are their flops gated with the reset, so they take
+their reset value in the first cycle of a reset. A leaf's PSEL and PENABLE are
+also gated with its controller's reset. The ready and irq summaries at the
+root are current 2 (H + 1) + 2 cycles after a change at a leaf H hub levels
+below.
 
 .. list-table:: Reset cases
    :header-rows: 1
@@ -466,6 +479,10 @@ APB ports are idle, the wait outputs are high and the fuse box port is low.
      - The pulse is cut. The leaf sends the held request again after reset,
        so the bit gets a full pulse. FUSE_TIMING is back at its reset
        values, which program correctly.
+   * - Network reset after a pulse has ended at the fuse box but before its
+       FUSE_RSP reaches the leaf
+     - The leaf sends the held request again, so the bit gets a second full
+       pulse. A pulse only sets a bit, so the fuse contents do not change.
    * - Network reset while a response is presented
      - Wait goes high in the reset. If the request is still high after the
        reset, it is sent again as a new access.
@@ -477,6 +494,8 @@ APB ports are idle, the wait outputs are high and the fuse box port is low.
      - The controller drops its request. The leaf discards the response
        when it arrives and starts no new request before then. The root
        completes the access, and a pulse is never cut by a controller reset.
+       A FUSE_REQ already taken by the leaf's link is still sent, so its
+       pulse is made although the controller has been reset.
    * - Controller reset while a response is presented
      - The request drops, so the leaf raises wait in the next cycle.
    * - Host access in the first cycle after a network reset
