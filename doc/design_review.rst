@@ -224,9 +224,12 @@ severity, the fix and the test or run that covers it.
        new access starts only after a cycle with both requests low, which the
        controller guarantees after every access (network specification 6.2,
        controller specification 10).
-     - Network stress test counts (requester counts shorter and longer than
-       the answer, one FUSE_REQ and one pulse per access). Controller tests
-       of the net build with random waits. Protocol model case 5.3
+     - Network stress tests counts and model_long_count (requester counts
+       shorter and longer than the answer, one FUSE_REQ and one pulse per
+       access). Test build test fuse_long (real controllers with a count
+       longer than the answer). Net build tests wait_program, wait_abort,
+       wait_reset, wait_reload, wait_latency, wait_program_latency and
+       wait_insertions (random waits, one access per request)
    * - N2
      - The network resets while the REG_RSP of a START write travels up. The
        host still holds the access. Waiting for a new setup phase hangs the
@@ -247,7 +250,9 @@ severity, the fix and the test or run that covers it.
        figures, so a network reset returns it to values that program
        correctly (network specification 4.2).
      - Network stress test reset_program (network reset during programming,
-       FUSE_TIMING back at its reset values, later pulses at full width)
+       FUSE_TIMING back at its reset values, later pulses at full width).
+       Test build test net_reset_prog (network reset inside a pulse, then
+       verify, commit and reload of real controllers)
    * - N4
      - Four leaves reload at once. The read of leaf 1 is buffered at hub A
        before leaf 0 asks at hub B, so leaf 0 waits four accesses against a
@@ -257,9 +262,11 @@ severity, the fix and the test or run that covers it.
      - The root returns its request credit when an access starts. The bound
        counts one extra access per buffering hub level and the refill gap,
        and the hub's cycle model checks it (network specification 9.3).
-     - Network stress test fuse_wait (all requesters at once, worst wait of
-       every leaf against the bound of network specification 9.3). Protocol
-       model runs tan_hub_up (make model)
+     - Network stress tests fuse_wait and model_worst_wait (all requesters at
+       once with a register response swept against them, worst wait of every
+       leaf against the bound of network specification 9.3). Test build test
+       reload_wait (four controllers reloading at once). Protocol model runs
+       tan_hub_up (make model)
    * - N5
      - A controller with 1,024 fuse bits behind a 512-bit window has a block
        cut at the window edge. The header stays valid, later blocks start
