@@ -30,6 +30,8 @@ package hb_tan_stress_tests_pkg;
   `include "hb_tan_test_model_long_count.sv"
   `include "hb_tan_test_model_held_across_reset.sv"
   `include "hb_tan_test_model_worst_wait.sv"
+  `include "hb_tan_test_irq_level.sv"
+  `include "hb_tan_test_ctrl_reset_held.sv"
 
   function automatic hb_tan_test_base create(string name, hb_tan_stress_env env);
     case (name)
@@ -91,6 +93,14 @@ package hb_tan_stress_tests_pkg;
       end
       "model_worst_wait": begin
         hb_tan_test_model_worst_wait test = new(env);
+        return test;
+      end
+      "irq_level": begin
+        hb_tan_test_irq_level test = new(env);
+        return test;
+      end
+      "ctrl_reset_held": begin
+        hb_tan_test_ctrl_reset_held test = new(env);
         return test;
       end
       default: return null;
