@@ -324,7 +324,7 @@ def bench(build):
     if build.startswith("unit_"):
         return "dv/unit.mk", "UNIT_JOBS", "build/%s/Vtb_fc_ra" % build
     if build == "tan":
-        return "dv/tan/tan_tests.mk", "TAN_JOBS", "build/tan_v2/stress/Vtb_tan_stress"
+        return "dv/tan/tan_tests.mk", "TAN_JOBS", "build/tan/stress/Vtb_tan_stress"
     return "dv/tests.mk", "TB_JOBS", "build/tb_%s/Vtb_%s" % (build, build)
 
 

@@ -14,7 +14,7 @@ if [ ${#runs[@]} -eq 0 ]; then
   read -r -a runs <<< "$(sed -e 's/#.*//' dv/tan/tests/stress.runs | tr '\n' ' ')"
 fi
 
-build=${TAN_BUILD:-build/tan_v2}
+build=${TAN_BUILD:-build/tan}
 known_file=dv/tan/known_failures.txt
 jobs=${TAN_RUN_JOBS:-2}
 limit=${TAN_RUN_SECONDS:-3600}

@@ -7,7 +7,7 @@ TAN_TESTS_INCLUDED := 1
 
 TAN_VERILATOR ?= verilator
 TAN_JOBS      ?= 2
-TAN_BUILD     ?= build/tan_v2
+TAN_BUILD     ?= build/tan
 
 # Every register without a reset starts from its own random value, drawn
 # from the run's +verilator+seed.

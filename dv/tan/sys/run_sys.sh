@@ -6,8 +6,8 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
-binary=build/tan_v3/Vtb_tan_test
-logs=build/tan_v3/logs
+binary=build/tan_sys/Vtb_tan_test
+logs=build/tan_sys/logs
 jobs=${TAN_SYS_JOBS:-2}
 mkdir -p "$logs"
 

@@ -4,7 +4,7 @@
 
 TAN_SYS_MK        := $(lastword $(MAKEFILE_LIST))
 TAN_SYS_VERILATOR ?= verilator
-TAN_SYS_DIR  := build/tan_v3
+TAN_SYS_DIR  := build/tan_sys
 TAN_SYS_BIN  := $(TAN_SYS_DIR)/Vtb_tan_test
 TAN_SYS_RUNS := $(shell sed -e 's/\#.*//' dv/tan/sys/tan_sys.runs)
 
