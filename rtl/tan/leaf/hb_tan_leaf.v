@@ -147,7 +147,9 @@ module hb_tan_leaf #(
   integer                   bit_index;
 
   always @(posedge clk) begin
-    if (rx_header && apb_idle && rx_flit[HEADER_TYPE_LSB+:2] == TAN_REG_REQ) begin
+    if (!rst_n) begin
+      pwrite_reg <= 1'b0;
+    end else if (rx_header && apb_idle && rx_flit[HEADER_TYPE_LSB+:2] == TAN_REG_REQ) begin
       pwrite_reg <= rx_flit[HEADER_FLAG];
     end
     for (bit_index = 0; bit_index < OFFSET_BITS; bit_index = bit_index + 1) begin
