@@ -117,6 +117,10 @@ pnr:
 gate:
 	@syn/run_gate.sh
 
+# ---------------------------------------------------------------- network
+# synth-tan, pnr-tan and gate-tan for the network's synthesis build.
+include syn/tan.mk
+
 # ---------------------------------------------------------------- clean
 clean:
 	rm -rf $(BUILD_DIR) obj_dir
