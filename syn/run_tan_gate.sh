@@ -43,11 +43,32 @@ grep -q '^PASS gate_reset' "$log" && ! grep -q '^FAIL' "$log"
 verdict $? "gate_reset (network netlist from X in Icarus)" "$log"
 
 # ---------------------------------------------------------------- network test
-# The network testbenches drive hb_tan_stress (four leaves, 8,192-bit box)
-# and hb_tan_test (with controllers), whose ports and windows differ from
-# hb_tan_synth, so no network test can run on this netlist.
-echo "FAIL network test on the netlist (not run: no testbench takes hb_tan_synth)"
-failed=$((failed + 1))
+# The cell functions come from the Liberty files. Every root, hub and leaf
+# module is kept so that the testbench can reach the link nets between them.
+log=$work/net.log
+libs=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -C "$root/build/syn_tan" \
+  -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/tan_config.mk" \
+  WORK_HOME="$root/build/syn_tan" HB_ROOT="$root" print-WC_LIB_FILES |
+  sed -n 's/^WC_LIB_FILES: //p')
+script=""
+for lib in $libs; do
+  script="$script read_liberty -ignore_miss_func $lib;"
+done
+{
+  [ -n "$libs" ] || echo "FAIL no slow-corner library from the flow"
+  [ -n "$libs" ] && yosys -q -p "$script read_verilog $netlist; hierarchy -top hb_tan_synth; \
+    setattr -mod -set keep_hierarchy 1 hb_tan_root* hb_tan_hub* hb_tan_leaf*; \
+    flatten; opt_clean; write_verilog -noattr $work/netlist_cells.v" &&
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j "${TB_JOBS:-2}" \
+      -Idv/tan/tb -Idv/gate --top-module tb_tan_gate_net -Mdir "$work/tb_tan_gate_net" \
+      "$work/netlist_cells.v" dv/tan/tb/hb_tan_tb_pkg.sv dv/gate/hb_tan_gate_pkg.sv \
+      dv/tan/tb/hb_tan_host_if.sv dv/tan/tb/hb_tan_leaf_if.sv dv/tan/tb/hb_tan_fuse_box.sv \
+      dv/gate/hb_tan_gate_slave.sv dv/gate/tb_tan_gate_net.sv &&
+    "$work/tb_tan_gate_net/Vtb_tan_gate_net" +SEED=1 +verilator+seed+1 +verilator+rand+reset+2
+} > "$log" 2>&1
+grep -q '^PASS gate/tan_net' "$log" && ! grep -q '^FAIL' "$log"
+verdict $? "network test on the netlist (Verilator)" "$log"
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

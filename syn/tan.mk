@@ -17,6 +17,7 @@ pnr-tan:
 	@syn/run_tan_pnr.sh
 
 # ---------------------------------------------------------------- gate-tan
-# The netlist of synth-tan from X in Icarus (outside CI).
+# The netlist of synth-tan from X in Icarus, and one network test on the
+# netlist in Verilator (outside CI).
 gate-tan:
 	@syn/run_tan_gate.sh
