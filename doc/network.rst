@@ -642,3 +642,62 @@ arrived. Every read waits at most W_max, so the reload of one controller is
 bounded by its own length alone plus the stall of each of its reads beyond
 the 16-cycle reload budget. The measured reload lengths of the test build
 with four controllers reloading together are in the README.
+
+10. Microarchitecture
+=====================
+
+10.1 Link ends
+--------------
+
+Both link ends share ``hb_tan_link_rx``, which captures the incoming valid and
+flit in flops and counts the flit index and the last flit of each packet
+from its header. ``hb_tan_link_child`` adds the up serializer, which takes a
+whole packet into its own shift register at the handshake and sends it from
+the next cycle, and one credit flop per class. ``hb_tan_link_parent`` adds the
+two class buffers of the up direction (4 and 6 flits), writes flit 0 into
+every free buffer because the class is known only at flit 1, and pulses the
+class credit from a flop in the cycle after a pop. Its down output is a
+register stage for the flits that its node forwards.
+
+10.2 Leaf
+---------
+
+The leaf takes the fields of a down packet flit by flit into the registers
+that drive its APB port and its read data, so it never holds a whole packet.
+The register side has four states (idle, pending, setup and access). A
+transfer leaves pending only while the link can take the answer, and the
+answer goes to the link in the cycle that ends the transfer, with PRDATA
+taken straight from the bus. The fuse side has four states (idle, waiting,
+stale and presenting) and an armed flag. The flag is set by every cycle with
+both requests low and by the network reset, and is cleared when an access
+starts, so an access starts when the flag is set, a request is high and no
+request is in flight. A request that drops while waiting moves to stale,
+and the answer is discarded there. No fuse request is offered while a
+register transfer is open.
+
+10.3 Hub
+--------
+
+The hub holds one route register for the down packet in progress, taken
+from flit 0, and steers the valid of every child port from it while all
+ports see the same flit. The merge keeps one pending bit per port, an error
+bit and a merged-response flag. The up arbiter keeps a round-robin pointer
+for the request buffers, one for the response buffers with the merged
+response last, and the class granted last. A grant is held until the parent
+link end takes the packet, so the offered packet stays stable. One AND-OR mux
+at the response width selects the packet.
+
+10.4 Root
+---------
+
+The root is split into the host port (``hb_tan_root_host``), the registers
+(``hb_tan_root_regs``), the fuse server (``hb_tan_root_fuse``) and the down
+sender (``hb_tan_root_send``). The host port builds the REG_REQ from the
+held APB inputs, because the host keeps them stable until PREADY. The fuse
+server compares the address with every window's limits against constants
+in parallel and selects one result by identifier in a registered check
+stage, then drives the port from an access stage with its own counter. An
+access starts only while its response register is free, so its answer is
+never held up. The down sender copies a FUSE_RSP so the server can write its
+next answer while the previous one is sent, and alternates with a pending
+REG_REQ at packet boundaries.

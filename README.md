@@ -7,6 +7,12 @@ while the test runs, searches the pivot row and column assignments for a
 repair, shifts the repair into the macros through a repair chain and keeps it
 in on-chip fuses. The RTL is Verilog-2005 with the prefix `hb_`.
 
+The access network (prefix `hb_tan_`) connects many such controllers to one
+host APB4 port and one shared fuse box. It is a tree of registered nodes: a
+root with the host port and the fuse server, hubs, and a leaf beside each
+controller. The root gives every controller a private window of the fuse
+box. The network and the controller are each usable alone.
+
 Release 1.0.
 
 The collection and search follow "Near Optimal Repair Rate Built-in
@@ -33,6 +39,21 @@ Kang), sections 3.1 to 3.3.
                     ^ |
                     | v  packed repair stream
                   hb_fuse <--> fuse array
+```
+
+### Access network
+
+```
+ host APB4 ---> hb_tan_root <---> fuse box (one macro)
+                  |  down link: host requests, fuse responses
+                  |  up link: fuse requests, register responses (credits)
+               hb_tan_hub ---------------------+
+                  |                            |
+               hb_tan_hub ------+          hb_tan_leaf <-> controller 2
+                  |             |
+              hb_tan_leaf   hb_tan_leaf
+                  |             |
+             controller 0  controller 1
 ```
 
 ## Features
@@ -64,16 +85,44 @@ Kang), sections 3.1 to 3.3.
 - APB4 registers with interrupt, per-memory results, a session fail count in
   test-only mode, abort, and a C register header (`sw/hb_bisr_regs.h`).
 
+Access network:
+
+- Links of 8-bit flits, every link output from a flop and every input
+  captured in a flop, with two up classes (fuse requests, register responses)
+  that each have one packet buffer per port and a credit.
+- Root with the host APB4 port and its 20-bit map (8-bit leaf identifier,
+  254 broadcast write, 255 root registers), one host access at a time, an
+  access held across a network reset completed with PSLVERR and never
+  resent, root registers for timing, statistics, interrupt and ready.
+- Fuse server with a one-entry buffer whose credit returns when an access
+  starts, a window table with refusal (no pulse, zero data, count, last
+  refused identifier, interrupt), and timing that resets to the fuse box's
+  figures.
+- Hubs of 2 to 8 ports with identifier ranges, flit-by-flit down routing and
+  broadcast, broadcast response merge, round robin per class with
+  alternating classes, OR and AND of the irq and ready sidebands.
+- Leaf with an APB4 master to its controller, the controller's reset
+  observed, and the fuse port with a wait output. One fuse request in flight,
+  the answer of a request made before a controller reset discarded, a
+  request still held after a network reset issued again.
+- Controller build `hb_bisr_net` with the fuse wait input: every fuse read
+  and pulse ends once its own count has expired and the wait is low, and the
+  reload, programming and verify stall while a word is late.
+- C register header of the root (`sw/hb_tan_regs.h`).
+
 ## Layout
 
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file lists `rtl/*.f`, shared codes in `rtl/include/` |
-| `rtl/top/` | `hb_bisr` and the build wrappers `hb_bisr_large`, `hb_bisr_small`, `hb_bisr_formal` |
-| `dv/` | testbench (`dv/tb/`), reference model (`dv/model/`), bound checkers (`dv/sva/`), tests (`dv/tests/`), collector and analyzer unit bench (`dv/unit/`), formal harnesses (`dv/formal/`), gate-level bench (`dv/gate/`), mutant table, coverage exclusions |
-| `doc/` | specification, interface, microarchitecture, formal proofs, design review |
-| `syn/` | flow configuration, constraints and report scripts for `make synth`, `make pnr` and `make gate` |
-| `sw/` | C register header |
+| `rtl/top/` | `hb_bisr` and the build wrappers `hb_bisr_large`, `hb_bisr_small`, `hb_bisr_net`, `hb_bisr_formal` |
+| `rtl/tan/` | access network units (`link`, `leaf`, `hub`, `root`), build tops `hb_tan_test`, `hb_tan_stress`, `hb_tan_synth`, `hb_tan_formal` (`rtl/tan/top/`) |
+| `dv/` | testbench (`dv/tb/`), reference model (`dv/model/`), bound checkers (`dv/sva/`), tests (`dv/tests/`), collector and analyzer unit bench (`dv/unit/`), formal harnesses (`dv/formal/`), gate-level benches (`dv/gate/`), mutant table, coverage exclusions |
+| `dv/tan/` | network reference model, fuse box model, host driver and stress bench (`tb/`, `model/`, `tests/`), test build bench with four controllers (`sys/`), bound checkers (`sva/`) |
+| `dv/protocol/` | Murphi models of the network's link protocol |
+| `doc/` | specification, interface, microarchitecture, network specification, protocol models, formal proofs, design review |
+| `syn/` | flow configuration, constraints and report scripts for `make synth`, `make pnr`, `make gate` and their network targets |
+| `sw/` | C register headers of the controller and of the network root |
 
 ## Use
 
@@ -85,15 +134,19 @@ exactly when a failure is counted.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the large, small and formal builds |
-| `make test` | the top-level tests of both builds on fixed seeds from random initial state, the reference model self-test, and the collector and analyzer unit bench with the repair-rate measurement |
+| `make lint` | Verilator `-Wall` and slang on the controller's large, small, net and formal builds and on the network's test, stress, synthesis and formal builds |
+| `make test` | the top-level tests of the large and small builds and the fuse wait tests of the net build on fixed seeds from random initial state, the reference model self-test, the collector and analyzer unit bench with the repair-rate measurement, the network stress bench and the network test build with four controllers |
 | `make coverage` | RTL line and branch coverage of every unit over the runs of `make test`, whose data it reuses while current, against 90 percent each, with the exclusions of `dv/coverage_exclusions.txt`, and the covergroup bins of the test plan |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
-| `make formal` | SymbiYosys proofs on the formal build: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window (`doc/formal.rst`) |
-| `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make formal` | SymbiYosys proofs on the formal builds: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window, and on a two-leaf network pulses inside the requester's window, one answer per request to its requester, and conserved credits and buffers (`doc/formal.rst`) |
+| `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net, and a test build with a window below its controller's fuse array, which must fail to elaborate |
+| `make model` | the two Murphi models of the network's link protocol with Rumur (`doc/protocol_models.rst`, outside CI, about four minutes) |
 | `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing before placement, cells per unit and the storage check (outside CI, about five minutes) |
 | `make pnr` | the stock OpenROAD flow on the large build through routing from `syn/config.mk` and `syn/hb_bisr.sdc` (`CORNERS = WC BC`), then cells, area, utilization, unrouted nets, router DRC violations, setup and hold WNS and TNS and power at both corners (outside CI, about 70 minutes on four cores) |
 | `make gate` | the netlist of `make synth` started from X in Icarus, which must leave reset with every control output known, and the top-level test program_later on the same netlist in Verilator (outside CI, after `make synth`) |
+| `make synth-tan` | OpenROAD flow synthesis of the network's synthesis build (16 leaves, two levels of four-port hubs, 65,536-bit fuse box), cells per unit against the budgets and slow-corner slack before placement (outside CI) |
+| `make pnr-tan` | the stock flow on the network's synthesis build through routing from `syn/tan_config.mk` and `syn/tan.sdc` (`CORNERS = WC BC`) with the same sign-off figures as `make pnr` (outside CI) |
+| `make gate-tan` | the netlist of `make synth-tan` started from X in Icarus, which must leave reset with every control output known, and a network test on the same netlist in Verilator: root registers, unicast and broadcast accesses, refused accesses, fuse reads and pulses from five leaves at once and two refusals (outside CI, after `make synth-tan`) |
 
 ## Verification
 
@@ -124,6 +177,33 @@ of every testbench build, and `make coverage` reports the hits of every bin
 with `scripts/cover_report.py`. Bins that the rules of the specification
 exclude are listed with their reasons in `dv/coverage_exclusions.txt`.
 
+The controller build `hb_bisr_net` runs in the same testbench with a leaf
+model in place of the fuse array, which answers every fuse access after a
+latency drawn from the test seed, shorter and longer than the controller's
+own count. Its tests program, verify, abort, reset and reload under these
+waits, compare every result and chain with the reference model, check one
+access per controller request, and hold each reload to the bound of the
+specification.
+
+The access network has its own reference model (`dv/tan/model/`), written
+from the network specification: the window map, register accesses with the
+broadcast merge, fuse reads and pulses in service order, and the root
+registers. One fuse box model serves every window. The stress bench drives
+the stress build with testbench fuse requesters and APB slaves in place of
+the controllers. Its tests cover register accesses to every leaf and to the
+root, refused accesses, broadcasts, refusals outside the windows, random fuse
+and register traffic with controller and network resets at random points and
+an access in the first cycle after each, the review cases N1 to N5, one
+directed test per counterexample of the protocol models, the worst fuse wait
+against the bound of the network specification, and the register and fuse
+read latencies. The test build bench runs four real controllers behind the
+network: a broadcast START with every result and chain compared with the
+controller's reference model, programming from all four at once, a common
+reset and reload with every window of the fuse box decoded and compared,
+incremental repair over two insertions, and resets of the network and of one
+controller during programming. Known failing network runs are listed in
+`dv/tan/known_failures.txt`, which is empty at present.
+
 ## Results
 
 Every figure below was measured on this repository by the make target named
@@ -139,9 +219,10 @@ RTL.
 | BIST stall cycles when no word has more than two failing bits | 0 | 0 | make test (stall_count, same_cell_every_element) |
 | Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 282 / 42 cycles | make test (latency_worst) |
 | Reload length after reset, default group, large / small | one fixed count | 6,264 / 1,088 cycles for every fuse content tried | make test (reload_cycles) |
-| Cells after synthesis, large build | < 30,000 | 26,119 | make synth |
+| Reload length behind a late fuse (net build), against FUSE_BLOCKS (L + 92) plus R - 14 per read of R > 16 cycles | within the bound | within the bound in every run | make test (net build, wait_reload, wait_latency) |
+| Cells after synthesis, large build | < 30,000 | 26,407 | make synth |
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
-| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +715 ps (input to output), +1,065 ps register to register | make synth |
+| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +716 ps (input to output), +1,065 ps register to register | make synth |
 | Routed layout, large build: unrouted nets, router DRC violations | 0, 0 | 0, 0 | make pnr |
 | Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +486.2 ps / +45.6 ps, TNS 0 / 0 | make pnr |
 | Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +653.6 ps / +24.0 ps, TNS 0 / 0 | make pnr |
@@ -151,7 +232,7 @@ RTL.
 | Line / branch coverage per unit | >= 90 / 90 percent | 100 / 100 in every unit except hb_fuse branches (99.1) | make coverage |
 | Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
 | Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded | make formal |
-| Mutants | 30 or more live rows, at most two waived | 33 live rows (16 control, 17 datapath): 29 killed by their test, 3 proved equivalent by eqy, 1 waived | make mutants |
+| Mutants, controller and network | 30 or more live rows, at most two waived; 12 or more network rows | 47 live rows (23 control, 24 datapath), 14 of them in the network: 43 killed by their test, 3 proved equivalent by eqy, 1 waived | make mutants |
 | .ci/run on a clean clone, 8 cores | about 30 minutes | 21 minutes: 322 passed, 0 failed, 1 waived | .ci/run |
 
 The cells per unit of the large build, from make synth, are listed in this
@@ -159,13 +240,49 @@ table next to the planned split of the architecture.
 
 | Unit | Cells | Planned |
 |---|---|---|
-| hb_bist | 1,172 | 2,500 |
-| hb_cmp | 5,685 | 8,000 |
+| hb_bist | 1,134 | 2,500 |
+| hb_cmp | 5,898 | 8,000 |
 | hb_fc | 6,191 | 4,000 |
-| hb_ra | 4,894 | 3,000 |
-| hb_rep | 1,759 | 1,500 |
-| hb_fuse | 2,670 | 2,000 |
-| hb_csr | 3,748 | 3,000 |
+| hb_ra | 4,938 | 3,000 |
+| hb_rep | 1,791 | 1,500 |
+| hb_fuse | 2,741 | 2,000 |
+| hb_csr | 3,713 | 3,000 |
+
+### Access network
+
+The network's figures are listed in this table. The latencies and waits come
+from the stress build (root, hub A of three ports, hub B of two ports, four
+leaves) and the test build with four small controllers. Budgets are the
+architecture's design budgets for the synthesis build.
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Unicast register round trip, PSEL to PREADY, idle, two hub levels / one | <= 64 cycles | 38 / 28 cycles | make test (stress: registers) |
+| Longest host access with four controllers in sessions | none | 48 cycles | make test (test build) |
+| Fuse read latency, request to sample, idle, two hub levels, 16-cycle access | <= 64 cycles | 49 cycles | make test (stress: fuse_latency) |
+| Worst fuse wait, first request flit to fuse box access, leaves 0 and 1 / 2 and 3, against the bound of the network specification (9.3) | <= 83 / 58 cycles | 57 / 35 cycles | make test (stress: model_worst_wait, fuse_wait) |
+| Worst fuse wait seen by a controller, four controllers reloading at once | none | 59 cycles | make test (test build: reload_wait) |
+| Reload length of a controller with four reloading at once (alone: 1,088 without the network) | within the controller's bound | 1,375 to 1,541 cycles | make test (test build: reload_wait) |
+| Cells after synthesis: leaf / four-port hub / root | <= 1,500 / 2,500 / 3,000 | 746 / 2,278 / 2,094 (largest instance) | make synth-tan |
+| Cells after synthesis, synthesis build (16 leaves, 5 hubs, root) | none | 24,993 | make synth-tan |
+| Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +772 ps (input to output), +1,518 ps register to register | make synth-tan |
+| Routed layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | make pnr-tan |
+| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +431.0 ps / +40.1 ps, TNS 0 / 0 | make pnr-tan |
+| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +631.4 ps / +23.1 ps, TNS 0 / 0 | make pnr-tan |
+| Cells, area and utilization after routing | none | 29,304 cells, 4,414 um^2, 56 percent | make pnr-tan |
+| Power, WC / BC | none | 6.58 mW / 10.70 mW | make pnr-tan |
+| Gate level: reset from X in Icarus, network test on the netlist | pass | pass, pass | make gate-tan |
+| Line / branch coverage of hb_tan_link, hb_tan_leaf, hb_tan_hub, hb_tan_root | >= 90 / 90 percent | 100 / 100 in every unit | make coverage |
+| Network covergroup bins | every bin hit or excluded | 73 hit, 4 excluded, 0 holes | make coverage |
+| Network proofs on a two-leaf build | proved | 3 of 3: pulse window and credits unbounded (abc pdr), answers unbounded by k-induction at depth 12 (smtbmc yices) | make formal |
+| Message model, root, one hub, two leaves | no error | no error, 4,147,293 states, 24,860,493 rules fired, about 3 minutes | make model |
+| Hub up path cycle model, T = 2, 3, 4, 12 | no error, worst wait within the bound | no error, worst wait 27, 27, 27, 31 cycles against 27, 27, 27, 31 | make model |
+
+The protocol models, what each leaves out and the counterexamples found while
+they were written are described in `doc/protocol_models.rst`. Every
+counterexample is a directed test of the stress bench.
+
+### Controller details
 
 The collector storage is (Sr+Sc)(2R + 2C + 6 + 2P + 2) bits with
 P = clog2(Sr+Sc): 560 bits in the large build and 300 in the small build.
@@ -198,8 +315,10 @@ The mutation table `dv/mutants.tsv` holds the deliberate one-line test bugs
 drawn with shuf across the seven units, about half in control logic. Rows
 whose line was removed by later rework have left the table, and later draws
 added rows for the analyzer's new logic, the fuse sequencers and the compare
-log. The three eqy proofs cover a width-only change, a value that nothing
-reads and bits that are overwritten at once.
+log. A draw of its own (`scripts/mutants.py draw --network`) added 14 rows
+across the network's link, leaf, hub and root, seven in control logic, each
+run against a stress bench test. The three eqy proofs cover a width-only
+change, a value that nothing reads and bits that are overwritten at once.
 
 ## Known issues
 
@@ -237,3 +356,45 @@ Each entry names a miss, a part not built or a weakness found so far.
   runs on unchanged source. hb_fc, hb_ra, hb_fuse, hb_rep and hb_csr are above
   their planned shares, and the total meets the target.
 - Mutant m35 is waived with its reason in the table.
+- The controller's reload behind a late fuse read is bounded by FUSE_BLOCKS
+  (L + 92) plus R - 14 for every read of R > 16 cycles (specification 10.4).
+  The bound is argued and checked by the net build's tests on every reload,
+  not proved.
+- The net build does not run fuse_abort_reset, fuse_abort_verify and
+  reload_cycles, because those tests assume fixed fuse timing. The net build's
+  own wait tests cover abort, reset and reload under late answers.
+- A network reset after a pulse has ended at the fuse box, but before its
+  FUSE_RSP reaches the leaf, makes the leaf send the held request again, so
+  the bit gets a second full pulse (network specification 7). A pulse only
+  sets a bit, so the contents do not change. A FUSE_REQ already taken by a
+  leaf's link is still performed after its controller is reset.
+- The network proof of one answer per request leaves out broadcast writes,
+  and the three network proofs hold for one hub and two leaves only. That a
+  request is answered at all is checked by the message model (every state
+  returns to quiet) and by the tests, not proved on the RTL.
+- The message model works on whole packets and does not model data, window
+  arithmetic, credit timing or reads apart from programs. The hub's cycle
+  model leaves out resets, refusals and trees deeper than one hub, so the
+  terms of the fuse wait bound for deeper trees are derived, not checked.
+  The models' runs of make model are not part of CI.
+- make coverage takes the network's coverage from the stress bench only. The
+  test build bench with four controllers and the net build's runs are not
+  merged. The leaf state and arbiter conflict bins are sampled at the ports,
+  so a transfer that starts in the cycle of a reset is counted as idle.
+- An eqy proof of a network mutant would compare the whole 16-leaf tree and
+  does not finish in CI time. No network row needs one: all 14 are killed, 11
+  of them by the bound checkers rather than the scoreboard.
+- The stress test fuse_wait checks the controller-visible wait against a
+  looser sum of idle transits than the additive terms of the network
+  specification (9.3). The wait to the fuse box access is checked against
+  the specification's bound by model_worst_wait.
+- The ready and irq summaries at the root are checked by the tests with an
+  allowance of 16 to 32 cycles after a change, not at the 2 (H + 1) + 2
+  cycles that the network specification states.
+- The network test on the netlist reaches its two refusals by forcing one
+  address bit on two leaves' up links, because no leaf of the synthesis
+  build can address outside its 4,096-bit window. It depends on the
+  netlist's net names, and it covers no reset during traffic.
+- The network's bound checkers and the model counterexample tests read
+  internal register and wire names of the units and of the stress top, so a
+  rename there breaks the bench build.
