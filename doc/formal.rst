@@ -104,8 +104,9 @@ is at least 32 x FUSE_BLOCKS and the end is at most FUSE_BITS. Because the
 copy is taken when the window is fixed, a window that moved later would fail
 the proof.
 
-The array read data, the ring port from hb_rep, the read access time, the
-pulse width, the programming start and the abort are free. The header index
+The array read data, the fuse wait input, the ring port from hb_rep, the
+read access time, the pulse width, the programming start and the abort are
+free, so the proof holds for every read and pulse that the wait lengthens. The header index
 and the block length are not on the unit's ports, so the window is read from
 the nets ``window_valid``, ``window_header``, ``data_start`` and
 ``block_length`` of hb_fuse. That the chosen header read zero and that the
