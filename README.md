@@ -224,16 +224,16 @@ RTL.
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
 | Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +716 ps (input to output), +1,065 ps register to register | make synth |
 | Routed layout, large build: unrouted nets, router DRC violations | 0, 0 | 0, 0 | make pnr |
-| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +486.2 ps / +45.6 ps, TNS 0 / 0 | make pnr |
-| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +653.6 ps / +24.0 ps, TNS 0 / 0 | make pnr |
-| Cells, area and utilization after routing | none | 26,361 cells, 3,742 um^2, 52 percent | make pnr |
-| Power, WC / BC | none | 3.51 mW / 5.72 mW | make pnr |
+| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +432.8 ps / +47.6 ps, TNS 0 / 0 | make pnr |
+| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +734.6 ps / +27.2 ps, TNS 0 / 0 | make pnr |
+| Cells, area and utilization after routing | none | 26,641 cells, 3,768 um^2, 52 percent | make pnr |
+| Power, WC / BC | none | 3.19 mW / 5.16 mW | make pnr |
 | Gate level: reset from X in Icarus, program_later on the netlist | pass | pass, pass | make gate |
 | Line / branch coverage per unit | >= 90 / 90 percent | 100 / 100 in every unit except hb_fuse branches (99.1) | make coverage |
 | Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
-| Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded | make formal |
+| Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded, fuse window with the fuse wait free | make formal |
 | Mutants, controller and network | 30 or more live rows, at most two waived; 12 or more network rows | 47 live rows (23 control, 24 datapath), 14 of them in the network: 43 killed by their test, 3 proved equivalent by eqy, 1 waived | make mutants |
-| .ci/run on a clean clone, 8 cores | about 30 minutes | 21 minutes: 322 passed, 0 failed, 1 waived | .ci/run |
+| .ci/run on a clean clone, 8 cores | about 30 minutes | 40 minutes while two layouts ran on the same machine: 459 passed, 0 failed, 1 waived | .ci/run |
 
 The cells per unit of the large build, from make synth, are listed in this
 table next to the planned split of the architecture.
@@ -395,6 +395,10 @@ Each entry names a miss, a part not built or a weakness found so far.
   address bit on two leaves' up links, because no leaf of the synthesis
   build can address outside its 4,096-bit window. It depends on the
   netlist's net names, and it covers no reset during traffic.
+- The last .ci/run took 40 minutes, above the half hour it aims at, on a
+  machine that ran two layouts at the same time. The network benches, the
+  net build and the network mutants added about a quarter to the work of a
+  run.
 - The network's bound checkers and the model counterexample tests read
   internal register and wire names of the units and of the stress top, so a
   rename there breaks the bench build.
