@@ -13,7 +13,8 @@ root with the host port and the fuse server, hubs, and a leaf beside each
 controller. The root gives every controller a private window of the fuse
 box. The network and the controller are each usable alone.
 
-Release 1.0.
+Release 1.1: the controller of release 1.0 with the fuse wait input, and the
+access network.
 
 The collection and search follow "Near Optimal Repair Rate Built-in
 Redundancy Analysis with Very Small Hardware Overhead" (Lee, Cho, Kim and
@@ -140,7 +141,7 @@ exactly when a failure is counted.
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
 | `make formal` | SymbiYosys proofs on the formal builds: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window, and on a two-leaf network pulses inside the requester's window, one answer per request to its requester, and conserved credits and buffers (`doc/formal.rst`) |
 | `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net, and a test build with a window below its controller's fuse array, which must fail to elaborate |
-| `make model` | the two Murphi models of the network's link protocol with Rumur (`doc/protocol_models.rst`, outside CI, about four minutes) |
+| `make model` | the two Murphi models of the network's link protocol with Rumur (Debian package rumur; `doc/protocol_models.rst`, outside CI, about four minutes) |
 | `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing before placement, cells per unit and the storage check (outside CI, about five minutes) |
 | `make pnr` | the stock OpenROAD flow on the large build through routing from `syn/config.mk` and `syn/hb_bisr.sdc` (`CORNERS = WC BC`), then cells, area, utilization, unrouted nets, router DRC violations, setup and hold WNS and TNS and power at both corners (outside CI, about 70 minutes on four cores) |
 | `make gate` | the netlist of `make synth` started from X in Icarus, which must leave reset with every control output known, and the top-level test program_later on the same netlist in Verilator (outside CI, after `make synth`) |
