@@ -577,8 +577,15 @@ the request pointer past a waiting request.
 The architecture budgets 64 cycles from PSEL to PREADY for a unicast register
 read on an idle network with two hub levels, and 64 cycles from the leaf's
 request to the controller's sample for a fuse read on an idle network with
-two hub levels and a 16-cycle access. The measured figures of the stress
-build are in the README, from make test.
+two hub levels and a 16-cycle access.
+
+With the latencies of section 9.1 and a controller that answers without
+wait states, a unicast read on an idle network takes 18 + 10 H cycles from
+PSEL to PREADY for a leaf H hub levels below the root, which is 38 cycles
+for leaves 0 and 1 of the test build. A write sends a REG_REQ four flits
+longer. A fuse read on an idle network with a T-cycle access takes
+17 + 8 H + T cycles from the request to the sample, which is 49 cycles for
+leaves 0 and 1 with T = 16. The stress tests measure both (README).
 
 9.3 Fuse wait bound
 -------------------
@@ -636,12 +643,15 @@ worst wait of every leaf against it.
 -------------------------------------
 
 After a common reset every controller reloads at the same time. Each
-controller's reload reads its directory and then one header and two
-prefetched words per rotation, and stalls its rotation when a word has not
-arrived. Every read waits at most W_max, so the reload of one controller is
-bounded by its own length alone plus the stall of each of its reads beyond
-the 16-cycle reload budget. The measured reload lengths of the test build
-with four controllers reloading together are in the README.
+controller's reload reads its directory and then its headers and block words
+with a two-word prefetch, and stalls its rotation when a word has not
+arrived. The controller's specification (section 10.4) bounds the reload by
+FUSE_BLOCKS (L + 92) cycles plus R - 14 for every read that is held R > 16
+cycles. Behind the network R is at most the controller-visible wait of
+section 9.3, so the reload of every controller is bounded by the same
+formula with that R. In the test build each controller alone reloads in
+1,088 cycles, and with four controllers reloading together each one takes
+between 1,375 and 1,541 cycles in the test build bench, inside the bound.
 
 10. Microarchitecture
 =====================
