@@ -208,8 +208,10 @@ controller during programming. Known failing network runs are listed in
 ## Results
 
 Every figure below was measured on this repository by the make target named
-in its row. The routed figures come from one run of make pnr on the released
-RTL.
+in its row. The routed figures come from one run of make pnr and one of make
+pnr-tan on the released RTL. make pnr-tan lays out the network's synthesis
+build whole, because it stays below 40,000 cells, and the network's routed
+cell count includes the buffers and hold cells that the flow adds.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
@@ -268,10 +270,10 @@ architecture's design budgets for the synthesis build.
 | Cells after synthesis, synthesis build (16 leaves, 5 hubs, root) | none | 24,993 | make synth-tan |
 | Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +772 ps (input to output), +1,518 ps register to register | make synth-tan |
 | Routed layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | make pnr-tan |
-| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +431.0 ps / +40.1 ps, TNS 0 / 0 | make pnr-tan |
-| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +631.4 ps / +23.1 ps, TNS 0 / 0 | make pnr-tan |
-| Cells, area and utilization after routing | none | 29,304 cells, 4,414 um^2, 56 percent | make pnr-tan |
-| Power, WC / BC | none | 6.58 mW / 10.70 mW | make pnr-tan |
+| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +413.4 ps / +43.5 ps, TNS 0 / 0 | make pnr-tan |
+| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +611.7 ps / +22.6 ps, TNS 0 / 0 | make pnr-tan |
+| Cells, area and utilization after routing | none | 29,471 cells, 4,426 um^2, 56 percent | make pnr-tan |
+| Power, WC / BC | none | 6.59 mW / 10.80 mW | make pnr-tan |
 | Gate level: reset from X in Icarus, network test on the netlist | pass | pass, pass | make gate-tan |
 | Line / branch coverage of hb_tan_link, hb_tan_leaf, hb_tan_hub, hb_tan_root | >= 90 / 90 percent | 100 / 100 in every unit | make coverage |
 | Network covergroup bins | every bin hit or excluded | 73 hit, 4 excluded, 0 holes | make coverage |
