@@ -278,3 +278,103 @@ severity, the fix and the test or run that covers it.
        requesters (network specification 1.2).
      - make elab: the test build with a short window must fail to elaborate.
        Network stress test refusals
+
+3. Scrub engine findings
+========================
+
+The scrub engine plan was reviewed before design work by a reviewer who had
+only the requirements, the plan and the controller's memory model and repair
+chain sections. Each finding was shown with a concrete failing case, and the
+engine specification (``doc/scrub.rst``) carries every fix. The table gives
+the case, its severity, the fix and the test or run that covers it.
+
+.. list-table:: Scrub engine review findings
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The engine used a macro only while the functional chip enable was
+       low. A stalled master keeps its chip enable high, so during a row copy
+       with the mirror queue full and back-to-back writes to that row the
+       queue never drains and ``ready`` never returns. The guard's stolen
+       cycle could not be used for the same reason.
+     - High
+     - The engine uses every cycle in which no functional access is taken,
+       whether the chip enable or ``ready`` is low (specification 2.1).
+     - Tests mirror_full (back-to-back writes to the copied row with the
+       queue full) and guard (saturated traffic, one engine access in every
+       STEAL + 1 cycles)
+   * - S2
+     - The copy reads word (r, s) as D0 in cycle t, a functional write of D1
+       to it in cycle t + 1 is mirrored into the spare in cycle t + 2, and
+       the copy writes D0 in cycle t + 4. After the update the word reads
+       D0. A column copy fails the same way.
+     - High
+     - A functional write to a word taken after the copy read it cancels the
+       copy's write of that word, and the mirror carries the newer data
+       (specification 7.5).
+     - Test race_copy (row and column copies with writes in every cycle
+       between the read and the write). Protocol model run scr_coherence
+       (make model)
+   * - S3
+     - The grant falls at shift 500 of a rotation and returns later, so the
+       next capture is 500 bits off and the update loads shifted entries
+       into every macro. An abort between the write rotation and the update
+       leaves the new entry enabled in the ring, and the controller's next
+       capture fuses it.
+     - High
+     - The grant falls only after the request, except at the controller's
+       reset, whose reload rewrites the ring. An abort after the write
+       rotation has started finishes it and restores the captured segment.
+       The chain multiplexer counts the engine's shifts and, after a release
+       in mid-rotation, refuses grants and raises reload-required until the
+       controller's next reload (specification 8.4, 10.1).
+     - Tests abort_restore (REPAIR_EN cleared after the write rotation
+       started, ring restored, no update), sys_ctrl_reset (controller reset
+       during the copy and the write rotation) and sys_reload_required
+       (engine reset in mid-rotation)
+   * - S4
+     - Row 37 is fused to row entry 0, that spare row gets a weak cell, and
+       software requests row 37. The engine enables entry 1 for row 37 as
+       well, two entries for one line.
+     - High
+     - Software requests take the same checks after the capture, and a line
+       that already has an enabled entry of its kind is refused and logged.
+       An assertion checks the invariant (specification 6.3, 6.4).
+     - Test sw_refused (request for a line with an enabled entry, REFUSED
+       with reason 1, chain unchanged)
+   * - S5
+     - The write rotation followed the copy and ``ready`` was held from the
+       end of the copy to the update, so every repair held the functional
+       port for more than L + 1 cycles against the budget of 8.
+     - High
+     - The write rotation runs during the copy, the mirror runs until the
+       update, and ``ready`` is held only to drain the two-entry queue and
+       pulse the strobe (specification 7.6, 11.2).
+     - Test update_window (window measured against the bound of
+       specification 11.2 with the queue empty, one entry and two entries)
+   * - S6
+     - Under saturated traffic a spare-column read-modify-write gets one
+       access every STEAL + 1 cycles, and any write to its row cancels it, so
+       a row written at least once every STEAL cycles stops the repair with
+       the chain held.
+     - Medium
+     - A retry after a cancel holds ``ready`` low from its first access to
+       its last (specification 7.2).
+     - Test race_rmw (writes to the owning row during every read-modify-write,
+       the retry completes). Protocol model run scr_coherence (make model)
+   * - S7
+     - Every spare column is used or bad, the history holds (10, 7), and a
+       hard cell at (20, 7) is logged NO_SPARE while spare rows are free. A
+       failed spare test never tried the other kind either.
+     - Medium
+     - The other kind is used when the preferred kind has none, unless the
+       cell's lines fixed the kind, and a failed spare test runs the
+       decision again with the spare marked bad (specification 6.2).
+     - Test fallback_kind (column preferred and exhausted, row taken; failed
+       spare test falls back)

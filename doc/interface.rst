@@ -1015,3 +1015,751 @@ as this table gives.
        values
    * - Network reset during a pulse
      - the pulse is cut; the leaf sends the held request again after reset
+
+6. Scrub engine
+===============
+
+The scrub engine ``hb_scrub`` maintains a group of memories in mission mode
+(``doc/scrub.rst``). This section gives what is seen at its ports and
+registers. Every port is synchronous to ``clk``, and ``rst_n`` is the engine's
+own synchronous, active-low reset.
+
+6.1 Ports
+---------
+
+The clock, reset, interrupt and APB ports are listed in this table. The APB
+port follows the controller's conventions of section 1.2 with two
+differences: PSTRB is ignored and every write is a full-word write, and a
+write to a read-only register is ignored without an error.
+
+.. list-table:: hb_scrub clock, reset and APB ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, the controller's
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset of the engine, active low
+   * - ``irq``
+     - out
+     - 1
+     - high while any enabled IRQ_STATUS bit is set
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``, ``s_apb_pprot``
+     - in
+     - 4, 3
+     - ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - low during reset, high otherwise
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - error response
+
+The functional and macro ports are listed in this table. Memory m's slice of
+a vector port is ``[m*ADDR_BITS +: ADDR_BITS]`` for an address,
+``[m*WORD_BITS +: WORD_BITS]`` for data and bit m for a one-bit signal. Data
+uses the low W(m) bits of its slice. Unlike the controller's, the engine's
+macro port has its own write enable, address, data and spare access modes for
+every memory.
+
+.. list-table:: hb_scrub functional and macro ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_fn_ce``
+     - in
+     - MEMORIES
+     - functional chip enable
+   * - ``s_fn_we``
+     - in
+     - MEMORIES
+     - functional write enable
+   * - ``s_fn_addr``
+     - in
+     - MEMORIES x ADDR_BITS
+     - word address {row, mux select}
+   * - ``s_fn_wdata``
+     - in
+     - MEMORIES x WORD_BITS
+     - write data
+   * - ``s_fn_ready``
+     - out
+     - MEMORIES
+     - an access is taken in a cycle with ``s_fn_ce`` and ``s_fn_ready``
+       high (from a flop, high in and after reset)
+   * - ``s_fn_rdata``
+     - out
+     - MEMORIES x WORD_BITS
+     - read data, wires from ``s_mem_rdata``, two cycles after the read
+   * - ``m_mem_ce``, ``m_mem_we``
+     - out
+     - MEMORIES each
+     - macro chip enable and write enable
+   * - ``m_mem_addr``
+     - out
+     - MEMORIES x ADDR_BITS
+     - macro word address
+   * - ``m_mem_wdata``
+     - out
+     - MEMORIES x WORD_BITS
+     - macro write data
+   * - ``m_mem_spare_row``, ``m_mem_spare_col``
+     - out
+     - MEMORIES each
+     - spare-row and spare-column access, low on a functional access
+   * - ``s_mem_rdata``
+     - in
+     - MEMORIES x WORD_BITS
+     - macro read data, two cycles after the read
+
+The macro port is combinational. It carries the functional inputs through one
+multiplexer level in a cycle with a functional access, and the engine's
+access otherwise, and ``s_fn_rdata`` is wired from ``s_mem_rdata``. Every
+other output of the engine leaves a flop, gated with ``rst_n`` where it must
+be idle in the first cycle of a reset (``s_fn_ready`` is forced high, and
+``s_apb_pready``, ``m_chain_shift``, ``m_chain_update`` and
+``m_chain_request`` are forced low). ``m_chain_shift`` and
+``m_chain_update`` are also gated with ``s_chain_grant``.
+
+The event and chain ports are listed in this table. The chain signals are the
+controller's (section 1.3) with the request and grant added.
+
+.. list-table:: hb_scrub event and chain ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_event_valid``
+     - in
+     - 1
+     - a functional decoder corrected an error, taken in every cycle
+   * - ``s_event_memory``
+     - in
+     - MEM_BITS
+     - memory of the event
+   * - ``s_event_addr``
+     - in
+     - ADDR_BITS
+     - word address of the event
+   * - ``m_chain_shift``
+     - out
+     - 1
+     - repair chain shift enable
+   * - ``m_chain_si``
+     - out
+     - 1
+     - serial input of memory 0
+   * - ``s_chain_so``
+     - in
+     - 1
+     - serial output of memory MEMORIES-1
+   * - ``m_chain_update``
+     - out
+     - 1
+     - one-cycle strobe that applies the shifted repair
+   * - ``m_chain_request``
+     - out
+     - 1
+     - the engine holds the chain, from a flop
+   * - ``s_chain_grant``
+     - in
+     - 1
+     - the engine may shift, tied high when the engine is alone
+
+6.2 Parameters and builds
+-------------------------
+
+The parameters of ``hb_scrub`` are those of the controller, packed the same
+way, and two queue depths. They are listed in this table.
+
+.. list-table:: hb_scrub parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Width
+     - Description
+   * - ``SPARE_ROWS``, ``SPARE_COLS``
+     - integer
+     - build maximum Sr and Sc, 1 to 5
+   * - ``MEMORIES``
+     - integer
+     - memories in the group, 1 to 16
+   * - ``ROW_BITS``, ``COL_BITS``
+     - integer
+     - R and C, at most 10
+   * - ``WORD_BITS``
+     - integer
+     - widest word, at most 128
+   * - ``MEM_ROWS``
+     - MEMORIES x 16
+     - rows of memory m at ``[16m +: 16]``
+   * - ``MEM_MUX_LOG2``
+     - MEMORIES x 4
+     - log2 CM(m) at ``[4m +: 4]``
+   * - ``MEM_WIDTH``
+     - MEMORIES x 8
+     - W(m), the full codeword width, at ``[8m +: 8]``
+   * - ``MEM_INTERLEAVE``
+     - MEMORIES
+     - bit m set for bit interleave
+   * - ``MEM_SPARE_ROWS``, ``MEM_SPARE_COLS``
+     - MEMORIES x 4
+     - Sr(m) and Sc(m) at ``[4m +: 4]``
+   * - ``EVENT_DEPTH``
+     - integer
+     - event queue entries, 4
+   * - ``LOG_DEPTH``
+     - integer
+     - log entries, 8
+
+MEM_BITS is clog2(MEMORIES), or 1 when MEMORIES is 1. ADDR_BITS is
+ROW_BITS + 4. ``hb_scrub_large`` and ``hb_scrub_small`` fix the parameters
+and default groups of ``hb_bisr_large`` and ``hb_bisr_small`` (section 2).
+``hb_scrub_formal`` has one memory of 4 rows, CM 2 and W 4, not interleaved,
+with Sr(0) = 1, Sc(0) = 2 and R = C = 3.
+
+6.3 Registers
+-------------
+
+The register map is listed in this table. Offsets are byte offsets, and
+``sw/hb_scr_regs.h`` carries the same offsets, masks, shifts and codes. Bits
+not listed read zero and ignore writes. A write to a read-only register is
+ignored without an error. An access to an offset not listed, including
+BAD_SPARES of a memory at or above MEMORIES, is refused with PSLVERR, and a
+refused read returns zero.
+
+.. list-table:: Scrub engine register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x48425331
+   * - 0x004
+     - CTRL
+     - RW, W1P
+     - enables and commands
+   * - 0x008
+     - STATUS
+     - RO
+     - walk, repair and chain status
+   * - 0x00C
+     - RATE
+     - RW
+     - idle cycles after every scrub read
+   * - 0x010
+     - STEAL
+     - RW
+     - starvation guard threshold
+   * - 0x014
+     - MEM_ENABLE
+     - RW
+     - memories walked
+   * - 0x018
+     - IRQ_STATUS
+     - W1C
+     - interrupt status
+   * - 0x01C
+     - IRQ_ENABLE
+     - RW
+     - interrupt enable
+   * - 0x020
+     - LOG_DATA
+     - RO
+     - oldest log entry, removed by the read
+   * - 0x024
+     - LOG_COUNT
+     - RO
+     - log entries held
+   * - 0x028
+     - REPAIR_REQ
+     - RW
+     - software repair request
+   * - 0x02C
+     - REPAIR_RESULT
+     - RO
+     - result of the last repair
+   * - 0x030 to 0x050
+     - counters
+     - RO
+     - event counters, listed below
+   * - 0x054
+     - WALK_POSITION
+     - RO
+     - next walk read
+   * - 0x080 + 4m
+     - BAD_SPARES[m]
+     - RO
+     - spares of memory m marked bad
+
+The fields of the control registers are listed in this table.
+
+.. list-table:: CTRL (0x004), RATE (0x00C), STEAL (0x010), MEM_ENABLE (0x014)
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - CTRL
+     - 0
+     - SCRUB_EN
+     - RW
+     - 0
+     - 1 walks the memories and serves events
+   * - CTRL
+     - 1
+     - REPAIR_EN
+     - RW
+     - 0
+     - 1 repairs hard cells and accepts software requests, 0 aborts a
+       running repair
+   * - CTRL
+     - 2
+     - INIT_CHAIN
+     - W1P
+     - 0
+     - 1 runs a zero rotation and an update; reads 0
+   * - CTRL
+     - 3
+     - CLEAR
+     - W1P
+     - 0
+     - 1 zeroes every counter; reads 0
+   * - RATE
+     - 15:0
+     - RATE
+     - RW
+     - 0
+     - cycles without a scrub read after each one
+   * - STEAL
+     - 15:0
+     - STEAL
+     - RW
+     - 64
+     - unserved cycles before the guard lowers ready for one cycle; 0 off
+   * - MEM_ENABLE
+     - MEMORIES-1:0
+     - ENABLE
+     - RW
+     - all ones
+     - bit m lets the walk read memory m
+
+The fields of STATUS are listed in this table. Every field resets to 0.
+
+.. list-table:: STATUS (0x008)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - WALK_ACTIVE
+     - SCRUB_EN is set and MEM_ENABLE is not zero
+   * - 1
+     - REPAIR_BUSY
+     - a repair runs (INIT_CHAIN excluded)
+   * - 2
+     - CHAIN_REQUEST
+     - ``m_chain_request``
+   * - 3
+     - CHAIN_GRANT
+     - ``s_chain_grant``
+   * - 4
+     - INIT_BUSY
+     - INIT_CHAIN was written and has not ended
+   * - 5
+     - SW_PENDING
+     - a software request waits or runs
+   * - 6
+     - LOG_NONEMPTY
+     - the log holds an entry
+   * - 11:8
+     - PHASE
+     - 0 idle, 1 request, 2 capture, 3 decide, 4 test, 5 copy, 6 window,
+       7 check, 8 restore, 9 init
+   * - 15:12
+     - REPAIR_MEMORY
+     - memory of the running or last repair
+
+The interrupt bits are listed in this table. IRQ_STATUS is W1C and
+IRQ_ENABLE is RW, and both reset to 0. A bit is set by its event, and a
+clear in the same cycle as a new event leaves it set. ``irq`` is a flop that
+changes in the same cycle as the status and enable bits.
+
+.. list-table:: IRQ_STATUS (0x018) and IRQ_ENABLE (0x01C)
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Set by
+   * - 0
+     - UNCORR
+     - an uncorrectable word, from a scrub, reread or copy read
+   * - 1
+     - HARD
+     - a hard cell
+   * - 2
+     - REPAIRED
+     - a repair ended REPAIRED
+   * - 3
+     - REPAIR_FAIL
+     - a repair ended NO_SPARE, REFUSED or ABORTED
+   * - 4
+     - DROP
+     - an event or a log entry was dropped
+   * - 5
+     - PASS
+     - the walk ended a pass
+   * - 6
+     - INIT_DONE
+     - INIT_CHAIN ended
+   * - 7
+     - SPARE_BAD
+     - a spare failed its test
+
+The fields of LOG_DATA, LOG_COUNT, REPAIR_REQ, REPAIR_RESULT, WALK_POSITION
+and BAD_SPARES are listed in this table.
+
+.. list-table:: Log, repair, walk position and bad-spare registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - LOG_DATA
+     - 31:0
+     - ENTRY
+     - RO
+     - 0
+     - oldest entry (section 6.4), removed by the read, 0 when empty
+   * - LOG_COUNT
+     - 7:0
+     - COUNT
+     - RO
+     - 0
+     - entries held, 0 to LOG_DEPTH
+   * - REPAIR_REQ
+     - 3:0
+     - MEMORY
+     - RW
+     - 0
+     - memory of the request
+   * - REPAIR_REQ
+     - 4
+     - COLUMN
+     - RW
+     - 0
+     - 1 column, 0 row
+   * - REPAIR_REQ
+     - 25:16
+     - LINE
+     - RW
+     - 0
+     - row, or physical column
+   * - REPAIR_REQ
+     - 31
+     - GO
+     - W1P
+     - 0
+     - 1 requests the repair, reads 1 while it waits or runs. A write to
+       REPAIR_REQ while GO reads 1 is ignored.
+   * - REPAIR_RESULT
+     - 3:0
+     - RESULT
+     - RO
+     - 0
+     - 0 none, 1 repaired, 2 no spare, 3 refused, 4 aborted. The other
+       fields give the line of the repair, or for a hard cell without a spare
+       the line of the kind it wanted, with ENTRY 0 when no entry was chosen.
+   * - REPAIR_RESULT
+     - 7:4
+     - MEMORY
+     - RO
+     - 0
+     - memory repaired
+   * - REPAIR_RESULT
+     - 8
+     - COLUMN
+     - RO
+     - 0
+     - 1 column kind
+   * - REPAIR_RESULT
+     - 11:9
+     - ENTRY
+     - RO
+     - 0
+     - entry enabled
+   * - REPAIR_RESULT
+     - 25:16
+     - LINE
+     - RO
+     - 0
+     - line repaired
+   * - REPAIR_RESULT
+     - 31
+     - CHECK_FAIL
+     - RO
+     - 0
+     - the check read after the update was not CLEAN
+   * - WALK_POSITION
+     - 3:0
+     - MEMORY
+     - RO
+     - 0
+     - memory of the next walk read
+   * - WALK_POSITION
+     - 31:16
+     - ADDRESS
+     - RO
+     - 0
+     - word address {row, mux select} of the next walk read
+   * - BAD_SPARES[m]
+     - 4:0
+     - ROWS
+     - RO
+     - 0
+     - bit i: spare row i marked bad
+   * - BAD_SPARES[m]
+     - 12:8
+     - COLUMNS
+     - RO
+     - 0
+     - bit j: spare column j marked bad
+
+The counters are listed in this table. Each is 16 bits in bits 15:0,
+saturates at 65,535, resets to 0 and is zeroed by CTRL.CLEAR.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x030
+     - SOFT_COUNT
+     - soft errors
+   * - 0x034
+     - HARD_COUNT
+     - hard cells
+   * - 0x038
+     - UNCORR_COUNT
+     - uncorrectable words
+   * - 0x03C
+     - REPAIR_COUNT
+     - repairs that ended REPAIRED
+   * - 0x040
+     - CANCEL_COUNT
+     - fixes and classifications cancelled by functional writes
+   * - 0x044
+     - FIX_DROP_COUNT
+     - corrected words dropped with both fix slots busy
+   * - 0x048
+     - EVENT_DROP_COUNT
+     - events dropped
+   * - 0x04C
+     - LOG_DROP_COUNT
+     - log entries dropped
+   * - 0x050
+     - PASS_COUNT
+     - passes of the walk
+
+6.4 Log entry
+-------------
+
+A log entry is 32 bits. Its fields are listed in this table.
+
+.. list-table:: Log entry fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:28
+     - TYPE
+     - entry type
+   * - 27:24
+     - MEMORY
+     - memory
+   * - 23:14
+     - ROW
+     - row, zero-extended
+   * - 13:4
+     - COLUMN
+     - physical column, zero-extended, or the mux select in bits 3:0
+   * - 3:0
+     - DETAIL
+     - flags of the type
+
+The entry types are listed in this table. The specification gives when each
+is written (``doc/scrub.rst``, sections 4 to 6).
+
+.. list-table:: Log entry types
+   :header-rows: 1
+
+   * - TYPE
+     - Name
+     - ROW and COLUMN
+     - DETAIL
+   * - 0
+     - SOFT
+     - row, physical column
+     - [0] found by an event read
+   * - 1
+     - HARD
+     - row, physical column
+     - [0] found by an event read
+   * - 2
+     - UNCORR
+     - row, mux select in COLUMN[3:0]
+     - [0] found by an event read, [1] found by a copy read
+   * - 3
+     - REPAIR
+     - the line in ROW for a row or in COLUMN for a column, the other zero
+     - [3] column, [2:0] entry
+   * - 4
+     - NO_SPARE
+     - row and column of the cell, or the line of a software request with
+       the other field zero
+     - [3] column wanted, [2] crossing cell, [1] software request
+   * - 5
+     - SPARE_BAD
+     - the line being repaired
+     - [3] column, [2:0] entry of the failed spare
+   * - 6
+     - REFUSED
+     - the requested line
+     - [3] column, [2:0] reason: 1 entry exists, 2 repair off, 3 out of
+       range
+   * - 7
+     - ABORT
+     - the line being repaired, or the row and column of the hard cell when
+       the repair aborts before its kind is chosen
+     - [3] column (0 before the kind is chosen), [2:0] reason: 1 copy read
+       uncorrectable, 2 repair off, 3 grant lost
+   * - 8
+     - CHECK_FAIL
+     - row of the target word, mux select in COLUMN[3:0]
+     - [1:0] class of the check read
+
+6.5 Meeting requests
+--------------------
+
+Where two requests meet on one word, line or resource of the engine, the
+outcome is fixed as this table gives. A functional access is always taken
+ahead of an engine access to the same memory.
+
+.. list-table:: Scrub engine outcomes
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Functional write to a word after its scrub read and before its
+       write-back
+     - the write-back is not made, CANCEL_COUNT counts it, the word holds
+       the functional data
+   * - Functional write to a word after its write-back and before its reread
+     - the reread is not made and nothing is logged, CANCEL_COUNT counts it,
+       the word is checked again on the next pass
+   * - Functional write to the row that owns a spare-column
+       read-modify-write, between its read and its write
+     - the read-modify-write's write is not made and the sequence is retried
+       at once with ``s_fn_ready`` held low, so the retry completes
+   * - Fix write-back due while a read-modify-write is open
+     - waits, because the engine keeps its access channel until the
+       read-modify-write's write
+   * - Functional write to a word being copied, after the copy read it and
+       before the copy wrote it
+     - the copy's write is not made, the mirror writes the functional data
+       into the spare
+   * - Functional write to the line being copied, before the update
+     - mirrored into the spare in order, with ``s_fn_ready`` low while both
+       mirror entries are full. After the update the line reads the last
+       data written.
+   * - Mirror entry and a copy step waiting together
+     - While ``s_fn_ready`` is high they take turns, one mirror entry and
+       then one step access. Under a hold the mirror entries go first. A
+       full queue holds ``s_fn_ready`` low until it has drained and the copy
+       has had one access, so the copy progresses under a line written in
+       every cycle.
+   * - Functional write to the line in the first cycle of the update window
+     - taken and mirrored before the strobe
+   * - Event and walk read due in the same cycle
+     - the event's read goes first, the walk resumes where it stopped
+   * - Event while SCRUB_EN is low
+     - queued, served once SCRUB_EN is set, dropped when the queue is full
+   * - Software request and a hard cell ready in the same cycle
+     - the software request runs, the hard cell stays logged HARD
+   * - Software request while a repair runs
+     - waits and runs when the repair ends
+   * - Hard cell while a repair runs, or a software request or INIT_CHAIN
+       waits
+     - logged HARD and not repaired now. It is found again on a later pass
+       if its line is still not repaired.
+   * - Two hard cells on one line
+     - The repair of the first cell covers the line, and a cell found while
+       it runs is logged HARD only. A second cell in a row whose first cell
+       took a column sets the row flag, so a row is preferred for it.
+   * - Engine request while a controller session runs (system build)
+     - The grant is given only while the controller is ready. Software must
+       clear REPAIR_EN and wait for STATUS.CHAIN_REQUEST low before a
+       session. The outcome otherwise is given in the specification
+       (``doc/scrub.rst``, section 10.4).
+   * - REPAIR_EN cleared during a repair
+     - The repair aborts with reason 2, at the end of the capture rotation
+       when it falls during one. From the cycle in which the mirror queue is
+       found drained the repair completes (specification, section 10.1).
+   * - Engine request while the controller is in reset or reloading
+     - waits in PHASE 1 until the controller is ready
+   * - W1C clear in the cycle of a new event on the same IRQ_STATUS bit
+     - the bit stays set
+   * - CTRL.CLEAR in the cycle of a new event
+     - the counter is cleared and then counts the event
+   * - INIT_CHAIN while a repair runs
+     - waits for the repair to end, then runs ahead of any waiting software
+       request or hard cell
+   * - Write to REPAIR_REQ while GO reads 1
+     - ignored, the pending request keeps its fields
+   * - Event while the queue is full and its head leaves in the same cycle
+     - dropped and counted
+   * - Log entry while the log is full and LOG_DATA is read in the same cycle
+     - dropped and counted
