@@ -1,5 +1,5 @@
 # =============================================================================
-# model.mk : access network protocol model checks
+# model.mk : Murphi protocol model checks
 # =============================================================================
 
 PROTOCOL_RUMUR ?= rumur

@@ -1,6 +1,6 @@
 #!/bin/bash
 # =============================================================================
-# run_models.sh : build and run the access network Murphi models
+# run_models.sh : build and run the Murphi protocol models
 # =============================================================================
 
 set -u
@@ -88,6 +88,45 @@ done
 
 # The worst wait at T = 3 is 27 cycles, so a bound of 26 must be hit.
 run tan_hub_up_tight "fuse wait bound exceeded" tan_hub_up T 3 BOUND 26
+
+# ---------------------------------------------------------------- scrub engine
+clean="SOFTS 0 RESETS 0"
+
+run scr_row           pass scr_coherence KIND 0 $clean
+run scr_column        pass scr_coherence KIND 1 $clean
+run scr_scrub         pass scr_coherence HARDS 0 RESETS 0
+run scr_soft_row      pass scr_coherence KIND 0 RESETS 0 SOFT_SITE 2 LIVE 0
+run scr_soft_column   pass scr_coherence KIND 1 RESETS 0 SOFT_SITE 4 LIVE 0
+run scr_reset_row     pass scr_coherence KIND 0 SOFTS 0
+run scr_reset_column  pass scr_coherence KIND 1 SOFTS 0
+run scr_flaw          pass scr_coherence KIND 0 SPARE_FLAW 1 $clean
+run scr_stall_row     pass scr_coherence KIND 0 STALL 8 LIVE 0 $clean
+run scr_stall_column  pass scr_coherence KIND 1 STALL 15 LIVE 0 $clean
+
+run scr_ready_row     pass scr_coherence KIND 0 LOW_MAX 7 LIVE 0 $clean
+run scr_ready_column  pass scr_coherence KIND 1 LOW_MAX 19 LIVE 0 $clean
+
+# The longest column repair stall is 15 cycles and the longest ready-low run
+# 19 cycles, so bounds of 14 and 18 must be hit.
+run scr_stall_tight   "repair makes no progress" scr_coherence KIND 1 STALL 14 LIVE 0 $clean
+run scr_ready_tight   "ready low too long" scr_coherence KIND 1 LOW_MAX 18 LIVE 0 $clean
+
+# FULL_DRAIN 1 adds the full-queue hold that the engine is built with.
+run scr_built_row          pass scr_coherence KIND 0 FULL_DRAIN 1 $clean
+run scr_built_column       pass scr_coherence KIND 1 FULL_DRAIN 1 $clean
+run scr_built_stall_row    pass scr_coherence KIND 0 FULL_DRAIN 1 STALL 16 LIVE 0 $clean
+run scr_built_stall_column pass scr_coherence KIND 1 FULL_DRAIN 1 STALL 28 LIVE 0 $clean
+run scr_built_ready_row    pass scr_coherence KIND 0 FULL_DRAIN 1 LOW_MAX 8 LIVE 0 $clean
+run scr_built_ready_column pass scr_coherence KIND 1 FULL_DRAIN 1 LOW_MAX 19 LIVE 0 $clean
+
+# Each run below puts back one rule as it stood before the model changed it.
+run scr_fix_late      "write-back undoes a functional write" scr_coherence FIX_BYPASS 0 $clean
+run scr_queue_late    "mirror queue overflow" scr_coherence QUEUE_EARLY 0 $clean
+run scr_window_early  "spare row misses the last data" scr_coherence WINDOW_WAIT 0 $clean
+run scr_shadow        "crossing cell misses the last data" scr_coherence SHADOW_CANCEL 0 $clean
+run scr_no_yield      "repair makes no progress" scr_coherence MIRROR_YIELD 0 STALL 8 LIVE 0 $clean
+run scr_rmw_wback     "read-modify-write undoes a write to spare column 0" scr_coherence \
+  KIND 1 RESETS 0 SOFT_SITE 4 RMW_WBACK 0
 
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
