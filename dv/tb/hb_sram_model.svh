@@ -429,4 +429,65 @@ class hb_sram_model;
     foreach (source[k]) text = {text, source[k] ? "1" : "0"};
     return text;
   endfunction
+
+  // ---------------------------------------------------------- direct access
+  // Cells that a normal access to (row, mux) reaches through the active
+  // repair, in word bit order.
+  function void word_cells(int row, int mux, output int index[$]);
+    index.delete();
+    for (int b = 0; b < width; b++) begin
+      int column = column_of(mux, b);
+      int physical_row = row_entry[row] >= 0 ? rows + row_entry[row] : row;
+      int physical_col = col_entry[column] >= 0 ? cols + col_entry[column] : column;
+      index.push_back(physical_row * pitch + physical_col);
+    end
+  endfunction
+
+  function bit [127:0] peek(int row, int mux);
+    int         index[$];
+    bit [127:0] word = '0;
+    word_cells(row, mux, index);
+    foreach (index[b]) word[b] = actual[index[b]];
+    return word;
+  endfunction
+
+  // Faulty cells keep their own value, as after a write.
+  function void poke(int row, int mux, bit [127:0] data);
+    int index[$];
+    word_cells(row, mux, index);
+    foreach (index[b]) poke_index(index[b], data[b]);
+  endfunction
+
+  function void poke_index(int index, bit value);
+    good[index]   = value;
+    actual[index] = is_victim[index] ? settle(index, actual[index], value) : value;
+  endfunction
+
+  function bit peek_cell(hb_area_e area, int line, int position);
+    return actual[cell_index(area, line, position)];
+  endfunction
+
+  function void poke_cell(hb_area_e area, int line, int position, bit value);
+    poke_index(cell_index(area, line, position), value);
+  endfunction
+
+  // A soft error inverts the stored value and leaves the written one.
+  function void flip(hb_area_e area, int line, int position);
+    int index = cell_index(area, line, position);
+    actual[index] = !actual[index];
+  endfunction
+
+  // Loads both repair registers, as a reload does.
+  function void load_chain(bit bits[]);
+    foreach (shift_reg[k]) begin
+      shift_reg[k]  = bits[k];
+      active_reg[k] = bits[k];
+    end
+    remap();
+  endfunction
+
+  function void get_chain(bit active, output bit bits[]);
+    bits = new[segment_bits];
+    foreach (bits[k]) bits[k] = active ? active_reg[k] : shift_reg[k];
+  endfunction
 endclass
