@@ -33,6 +33,7 @@ lint:
 	  $(SLANG) -q -Werror -f $(FILELIST) --top $$top || status=1; \
 	done; \
 	$(MAKE) --no-print-directory tan-lint || status=1; \
+	$(MAKE) --no-print-directory scr-lint || status=1; \
 	exit $$status
 
 # ---------------------------------------------------------------- elab
@@ -55,20 +56,28 @@ elab:
 	    echo "elab: latch inferred in $$top"; status=1; fi; \
 	done; \
 	$(MAKE) --no-print-directory tan-elab || status=1; \
+	$(MAKE) --no-print-directory scr-elab || status=1; \
 	exit $$status
 
 # Access network builds, checked by the same tools (rtl/tan/tan.mk).
 include rtl/tan/tan.mk
 
+# Scrub engine builds, checked by the same tools (rtl/scr/scr.mk).
+include rtl/scr/scr.mk
+
 # ---------------------------------------------------------------- test
 # Top-level tests (dv/tests.mk), the collector and analyzer unit bench
-# (dv/unit.mk), the network stress bench (dv/tan/tan_tests.mk) and the
-# network test build with four controllers (dv/tan/sys/tan_sys.mk). Each
-# always runs and prints its own count line.
+# (dv/unit.mk), the network stress bench (dv/tan/tan_tests.mk), the
+# network test build with four controllers (dv/tan/sys/tan_sys.mk), the scrub
+# engine bench (dv/scr/scr_tests.mk) and the engine's system build bench with
+# the chain multiplexer bench (dv/scr/sys/scr_sys.mk). Each always runs and
+# prints its own count line.
 include dv/tests.mk
 include dv/unit.mk
 include dv/tan/tan_tests.mk
 include dv/tan/sys/tan_sys.mk
+include dv/scr/scr_tests.mk
+include dv/scr/sys/scr_sys.mk
 
 test:
 	@status=0; \
@@ -76,6 +85,8 @@ test:
 	$(MAKE) --no-print-directory unit-test || status=1; \
 	$(MAKE) --no-print-directory tan-test || status=1; \
 	$(MAKE) --no-print-directory tan-sys-test || status=1; \
+	$(MAKE) --no-print-directory scr-test || status=1; \
+	$(MAKE) --no-print-directory scr-sys-test || status=1; \
 	exit $$status
 
 # ---------------------------------------------------------------- coverage
@@ -96,7 +107,8 @@ formal:
 	@dv/formal/run_formal.sh
 
 # ---------------------------------------------------------------- model
-# Murphi models of the access network's link protocol (outside CI).
+# Murphi models of the access network's link protocol and of the scrub
+# engine's coherence (outside CI).
 include dv/protocol/model.mk
 
 # ---------------------------------------------------------------- synth
