@@ -319,8 +319,9 @@ the case, its severity, the fix and the test or run that covers it.
        copy's write of that word, and the mirror carries the newer data
        (specification 7.5).
      - Test race_copy (row and column copies with writes in every cycle
-       between the read and the write). Protocol model run scr_coherence
-       (make model)
+       between the read and the write). Protocol model runs scr_row and
+       scr_column, which check the spare against the line's last data at
+       the update (make model)
    * - S3
      - The grant falls at shift 500 of a rotation and returns later, so the
        next capture is 500 bits off and the update loads shifted entries
@@ -367,7 +368,9 @@ the case, its severity, the fix and the test or run that covers it.
      - A retry after a cancel holds ``ready`` low from its first access to
        its last (specification 7.2).
      - Test race_rmw (writes to the owning row during every read-modify-write,
-       the retry completes). Protocol model run scr_coherence (make model)
+       the retry completes). Protocol model runs scr_stall_row and
+       scr_stall_column, which bound the cycles without repair progress
+       under any traffic (make model)
    * - S7
      - Every spare column is used or bad, the history holds (10, 7), and a
        hard cell at (20, 7) is logged NO_SPARE while spare rows are free. A

@@ -13,8 +13,19 @@ root with the host port and the fuse server, hubs, and a leaf beside each
 controller. The root gives every controller a private window of the fuse
 box. The network and the controller are each usable alone.
 
+The scrub and soft-repair engine (prefix `hb_scr_`) sits beside one group of
+memories in mission mode. It reads every word of the live memories in the
+cycles that the functional logic leaves idle, corrects single-bit errors of a
+SEC-DED code by writing the word back, rereads it to tell a soft error from a
+hard cell, and turns a hard cell into a spare row or column. It tests the
+spare, copies the line into it under functional traffic and applies the
+repair through the repair chain, which it shares with a controller through a
+chain multiplexer. The engine is usable alone.
+
 Release 1.1: the controller of release 1.0 with the fuse wait input, and the
-access network.
+access network. The scrub engine is built and tested at the top level and in
+a system build with a controller. Its closure (coverage, proofs, mutants,
+synthesis and layout) is not done yet, so it is not part of a release.
 
 The collection and search follow "Near Optimal Repair Rate Built-in
 Redundancy Analysis with Very Small Hardware Overhead" (Lee, Cho, Kim and
@@ -55,6 +66,23 @@ Kang), sections 3.1 to 3.3.
               hb_tan_leaf   hb_tan_leaf
                   |             |
              controller 0  controller 1
+```
+
+### Scrub engine
+
+```
+ functional port m --> hb_scr_port[m] --> macro m
+                          | functional writes (snoop)
+                          v
+ events --> hb_scr_walk --reads--> hb_scr_ecc --> hb_scr_fix --> hb_scr_log <--> hb_scr_csr <--> APB4
+            (hb_scr_issue: mig > fix > walk, guard)      | hard cell
+                                                         v
+                               hb_scr_mig <-------- hb_scr_alloc --> hb_scr_chain --> repair chain
+           (spare test, copy, mirror queue, window)   (policy, bad spares)   (request, grant)
+
+ controller chain port --+
+                         +--> hb_scr_chain_mux --> repair chain (system builds)
+ engine chain port ------+
 ```
 
 ## Features
@@ -111,6 +139,36 @@ Access network:
   reload, programming and verify stall while a word is late.
 - C register header of the root (`sw/hb_tan_regs.h`).
 
+Scrub engine:
+
+- One port per memory with one 2:1 multiplexer level on the functional path.
+  The engine uses every cycle in which no functional access is taken (chip
+  enable low or `ready` low), and `ready` comes from a flop. `ready` is low
+  only in the update window, while the mirror queue is full, during the
+  retry of a cancelled read-modify-write, and for the one cycle of the
+  starvation guard (STEAL register).
+- SEC-DED Hsiao code over each memory's full width with r check bits, the
+  smallest r with 2^(r-1) >= W(m), and the encoder module `hb_scr_encode` for
+  the functional path.
+- Walk over the enabled memories at a programmed rate, one read per free
+  cycle at rate 0, with a four-entry event queue for the functional decoders'
+  reports served first.
+- ECC pipeline shared by every read, with its result six cycles after the
+  read is taken, two fix slots with write-back and reread, both cancel rules
+  exact to the cycle, and a history of the last eight hard cells.
+- Allocation policy with crossing cells, kinds fixed by existing repairs,
+  history preference, the fallback kind, bad-spare bits and software repair
+  requests with the same checks.
+- Spare tests over rows, columns and crossing cells, row and column copies
+  under traffic with the copy-write cancel, a two-entry mirror queue,
+  read-modify-writes of spare-column cells with a held retry, and a write
+  rotation that runs during the copy.
+- Capture, write, restore and zero rotations of the repair chain with request
+  and grant, INIT_CHAIN, and the chain multiplexer `hb_scr_chain_mux` with its
+  shift count and reload-required flag.
+- Corrected-error log of eight 32-bit entries, nine saturating counters, APB4
+  registers with interrupt, and a C register header (`sw/hb_scr_regs.h`).
+
 ## Layout
 
 | Path | Contents |
@@ -120,10 +178,12 @@ Access network:
 | `rtl/tan/` | access network units (`link`, `leaf`, `hub`, `root`), build tops `hb_tan_test`, `hb_tan_stress`, `hb_tan_synth`, `hb_tan_formal` (`rtl/tan/top/`) |
 | `dv/` | testbench (`dv/tb/`), reference model (`dv/model/`), bound checkers (`dv/sva/`), tests (`dv/tests/`), collector and analyzer unit bench (`dv/unit/`), formal harnesses (`dv/formal/`), gate-level benches (`dv/gate/`), mutant table, coverage exclusions |
 | `dv/tan/` | network reference model, fuse box model, host driver and stress bench (`tb/`, `model/`, `tests/`), test build bench with four controllers (`sys/`), bound checkers (`sva/`) |
-| `dv/protocol/` | Murphi models of the network's link protocol |
-| `doc/` | specification, interface, microarchitecture, network specification, protocol models, formal proofs, design review |
+| `rtl/scr/` | scrub engine units (`port`, `walk`, `ecc`, `fix`, `alloc`, `mig`, `chain`, `log`, `csr`), build tops `hb_scrub`, `hb_scrub_large`, `hb_scrub_small`, `hb_scrub_formal`, `hb_scrub_system` (`rtl/scr/top/`), file lists `rtl/hb_scr.f` and `rtl/hb_scrub_system.f` |
+| `dv/scr/` | engine reference model (`model/`), testbench and tests of the large and small builds (`tb/`, `tests/`), system build bench and chain multiplexer bench (`sys/`), bound checkers (`sva/`) |
+| `dv/protocol/` | Murphi models of the network's link protocol and of the scrub engine's data coherence |
+| `doc/` | specification, interface, microarchitecture, network specification, scrub engine specification (`doc/scrub.rst`), protocol models, formal proofs, design review |
 | `syn/` | flow configuration, constraints and report scripts for `make synth`, `make pnr`, `make gate` and their network targets |
-| `sw/` | C register headers of the controller and of the network root |
+| `sw/` | C register headers of the controller, the network root and the scrub engine |
 
 ## Use
 
@@ -135,13 +195,13 @@ exactly when a failure is counted.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the controller's large, small, net and formal builds and on the network's test, stress, synthesis and formal builds |
-| `make test` | the top-level tests of the large and small builds and the fuse wait tests of the net build on fixed seeds from random initial state, the reference model self-test, the collector and analyzer unit bench with the repair-rate measurement, the network stress bench and the network test build with four controllers |
+| `make lint` | Verilator `-Wall` and slang on the controller's large, small, net and formal builds, on the network's test, stress, synthesis and formal builds, and on the engine's large, small, formal and system builds (large and formal also with the bound checkers) |
+| `make test` | the top-level tests of the large and small builds and the fuse wait tests of the net build on fixed seeds from random initial state, the reference model self-test, the collector and analyzer unit bench with the repair-rate measurement, the network stress bench, the network test build with four controllers, the engine bench on its large and small builds with the engine reference model self-test, and the engine's system build bench with the chain multiplexer bench |
 | `make coverage` | RTL line and branch coverage of every unit over the runs of `make test`, whose data it reuses while current, against 90 percent each, with the exclusions of `dv/coverage_exclusions.txt`, and the covergroup bins of the test plan |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its named test or proved equivalent by eqy |
 | `make formal` | SymbiYosys proofs on the formal builds: no fault held twice in the collector, the analysis latency split into unit spans, fuse pulses inside the program window, and on a two-leaf network pulses inside the requester's window, one answer per request to its requester, and conserved credits and buffers (`doc/formal.rst`) |
-| `make elab` | Yosys `read_slang` of every build, failing on a latch, a combinational loop, an undriven or a multiply driven net, and a test build with a window below its controller's fuse array, which must fail to elaborate |
-| `make model` | the two Murphi models of the network's link protocol with Rumur (Debian package rumur; `doc/protocol_models.rst`, outside CI, about four minutes) |
+| `make elab` | Yosys `read_slang` of every build (engine builds included), failing on a latch, a combinational loop, an undriven or a multiply driven net, and a test build with a window below its controller's fuse array, which must fail to elaborate |
+| `make model` | the two Murphi models of the network's link protocol and the engine's coherence model in 26 runs with Rumur (Debian package rumur; `doc/protocol_models.rst`, outside CI, about 40 minutes on a loaded machine) |
 | `make synth` | OpenROAD flow synthesis of the large build on ASAP7, slow-corner timing before placement, cells per unit and the storage check (outside CI, about five minutes) |
 | `make pnr` | the stock OpenROAD flow on the large build through routing from `syn/config.mk` and `syn/hb_bisr.sdc` (`CORNERS = WC BC`), then cells, area, utilization, unrouted nets, router DRC violations, setup and hold WNS and TNS and power at both corners (outside CI, about 70 minutes on four cores) |
 | `make gate` | the netlist of `make synth` started from X in Icarus, which must leave reset with every control output known, and the top-level test program_later on the same netlist in Verilator (outside CI, after `make synth`) |
@@ -204,6 +264,39 @@ reset and reload with every window of the fuse box decoded and compared,
 incremental repair over two insertions, and resets of the network and of one
 controller during programming. Known failing network runs are listed in
 `dv/tan/known_failures.txt`, which is empty at present.
+
+The scrub engine has one transaction-level reference model
+(`dv/scr/model/hb_scr_ref_pkg.sv`), written from the engine specification:
+the code, the walk order, classification, the allocation policy with history,
+bad spares, fallback kind and software requests, the outcome of the spare
+tests and the chain contents. The engine bench drives the large and small
+builds with a functional agent on every memory that reads and writes encoded
+data under `ready`, an event driver and an APB driver. The macro models inject
+soft bit flips and hard cells at run time in main cells, spare cells and
+crossing cells. The scoreboard checks that every functional read decodes to
+the last data written within one correctable error, that every taken
+functional access reaches the macro unchanged, that every write-back carries
+the last functional data, and that the log entries, the active repair of
+every macro and the bad-spare bits match the model. The tests cover soft,
+hard and uncorrectable words from the walk and from events, every allocation
+step and outcome, spare test failures in rows, columns and crossing cells,
+functional writes racing the write-back, the reread, a read-modify-write and
+a copy, a full mirror queue, the update window, saturated traffic with the
+guard, the throughput and repair latency against the specification's
+formulas, software requests, INIT_CHAIN, aborts with the restore rotation, an
+engine reset in every phase with an access in the first cycle after it, full
+event queue and log, random traffic with random errors, the review cases S1
+to S7, and one directed test per counterexample of the coherence model. The
+system build bench runs a small controller and the engine on four macros
+through the chain multiplexer: a repair made by the engine under traffic and
+then fused by a controller session and present after a reset and reload, an
+unfused repair dropped by a controller reload, controller resets during the
+copy, the write rotation and the window, an engine reset in mid-rotation with
+the reload-required flag, and a controller session started while the engine
+holds the chain. A bench of the chain multiplexer alone checks its grant
+rules and shift count. Known failing engine runs are listed in
+`dv/scr/known_failures.txt` and `dv/scr/sys/known_failures.txt`, both empty
+at present.
 
 ## Results
 
@@ -284,6 +377,29 @@ architecture's design budgets for the synthesis build.
 The protocol models, what each leaves out and the counterexamples found while
 they were written are described in `doc/protocol_models.rst`. Every
 counterexample is a directed test of the stress bench.
+
+### Scrub engine
+
+The engine's figures are listed in this table. The budgets are the
+architecture's design budgets. Throughput and windows come from the small
+build (four memories) and the large build (the first four memories of the
+walk).
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Scrub pass of one memory of N words, idle port, rate 0, no errors | N + 16 cycles | N cycles (256 to 16,384 words) | make test (engine: throughput, small and large) |
+| Scrub pass over four memories, idle port, rate 0 | none | 6,428 cycles for 6,400 words (small), 23,580 for 23,552 (large), 7 cycles per change of memory | make test (engine: throughput) |
+| Scrub pass at rate R | none | N (R + 1) cycles | make test (engine: throughput) |
+| `ready` low in the update window, row copy / column copy | <= 8 cycles | 3 to 5 / 7 to 8 cycles | make test (engine: update_window, small and large) |
+| `ready` low while the mirror queue is full, row copy / column copy | bounded (specification 11.2) | at most 3 / 6 cycles | make test (engine: mirror_full) |
+| `ready` low for a read-modify-write retry | bounded (specification 11.2) | at most 6 cycles | make test (engine: race_rmw) |
+| `ready` low for the guard | one cycle per STEAL + 1 cycles | one cycle | make test (engine: guard) |
+| Repair latency, idle port, row repair of memory 2, small / large | 2 (L + 1) plus test and copy (formula of the specification, 11.3) | 401 / 3,005 cycles, equal to the formula | make test (engine: repair_latency) |
+| Repair latency, idle port, column repair, small memory 1 / large memory 3 | formula of the specification, 11.3 | 4,557 / 18,909 cycles, equal to the formula | make test (engine: repair_latency) |
+| Engine bench runs, small and large builds | all pass | 86 passed, 0 failed | make test (scr-test) |
+| System build and chain multiplexer bench runs | all pass | 23 passed, 0 failed | make test (scr-sys-test) |
+| Coherence model, row and column repair with the rules of the specification | no error | no error, 87,392 / 131,280 states, 493,017 / 596,982 rules fired, 48 / 63 s | make model (scr_row, scr_column) |
+| Coherence model, all 26 runs (18 must pass, 8 must stop on their assertion) | as expected, each under 300 s | as expected, largest run 948,226 states and 4,864,911 rules fired in 227 s (scr_soft_column) | make model |
 
 ### Controller details
 
@@ -405,3 +521,49 @@ Each entry names a miss, a part not built or a weakness found so far.
 - The network's bound checkers and the model counterexample tests read
   internal register and wire names of the units and of the stress top, so a
   rename there breaks the bench build.
+- The scrub engine has no closure yet. make coverage, make formal and make
+  mutants do not include its units, and it has no synthesis, layout or
+  gate-level target. Its budgets of 15,000 cells and 450 MHz are therefore
+  not measured.
+- A generic Yosys gate count taken while the engine was designed, outside
+  any make target, put the large engine well above its budget of 15,000
+  cells. The largest parts are the ECC pipeline, the snoop and port
+  multiplexers and the migration unit. An area redesign is expected once
+  make synth measures it.
+- The migration unit's request valid is decoded from its state rather than
+  taken from a flop, so the engine's longest path runs from the migration
+  state through the issue grant and back, about 37 generic gate levels. It
+  has not been timed.
+- An engine reset after a write rotation has ended but before the update
+  leaves an enabled entry in the shift registers of the ring. The chain
+  multiplexer flags only a release in mid-rotation, so it does not see this
+  case. The engine specification requires a ring reload after every engine
+  reset, and nothing in the hardware enforces it.
+- Nothing stops a controller session started while the engine holds the
+  chain. The session's rotations and update are dropped by the multiplexer,
+  so its repair is reported but not applied (sys_session_held). In the system
+  build an engine access made while the controller drives the same memory is
+  lost. Software must turn repair and scrubbing off before a controller
+  session, as the engine specification states.
+- The coherence model follows the rules of the specification with the
+  choices listed in its document, and differs from the RTL in four points:
+  the RTL keeps the channel with discarded reads while a hold is raised, a
+  mirror read-modify-write writes at t+4, mirror entries can interleave with
+  a copy read-modify-write, and the update strobe is gated by reset. Its
+  figures for the longest `ready` low run (up to 19 cycles in a column
+  repair) therefore do not describe the RTL. In the RTL a full-queue hold can
+  run straight into the update window, so a column repair can hold `ready`
+  low for up to 6 + 8 cycles in one stretch. The model's largest run,
+  scr_soft_column, took 227 s of its 300 s limit on a loaded machine.
+- REPAIR_REQ has a 4-bit memory and a 10-bit line field, so a software
+  request for a memory or a line outside the group cannot be written in a
+  16-memory build or for a 1,024-line memory, and the out-of-range refusal is
+  reachable only in smaller groups.
+- The engine's reference model decides spare test outcomes for stuck and
+  transition cells only. A coupling fault in a spare is seen only by the
+  check read after the repair (check_fail).
+- The engine bench does not reset the engine during INIT_CHAIN and does not
+  race a W1C write of IRQ_STATUS with a new event. Grant loss is tested on the
+  system build only, because the engine bench ties the grant high.
+- The engine's bound checkers read internal names of its units, so a rename
+  there breaks the bench build.
