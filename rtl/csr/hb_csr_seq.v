@@ -206,7 +206,12 @@ module hb_csr_seq #(
   wire memory_enabled = mem_mask[memory_reg];
   wire memory_last = (memory_reg == LAST_MEMORY);
   wire bist_over = bist_seen_reg | bist_done;
-  wire fc_over = fc_seen_reg | fc_collect_done;
+
+  // An array phase without operations ends with no last word, so the
+  // collector never finishes it. bist_done comes without bist_last_issue
+  // only then, because an abort leaves S_ARRAY before it.
+  wire bist_empty = bist_done & ~bist_last_issue;
+  wire fc_over = fc_seen_reg | fc_collect_done | bist_empty;
   wire settled = (settle_reg == {SETTLE_BITS{1'b0}});
   wire want_fuse = fuse_prog & ~test_only;
   wire fuse_bad = (fuse_status == FST_VERIFY) | (fuse_status == FST_FULL);
