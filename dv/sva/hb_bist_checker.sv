@@ -189,9 +189,11 @@ module hb_bist_checker #(
       transfer && m_op_last && more_phases && !bist_abort |=>
       m_op_valid && m_op_phase == PHASE_SPARE_COL);
 
+  // The pulse is cleared by a reset, even when the last operation was still
+  // offered in the reset cycle.
   a_last_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bist_last_issue == $past(transfer && m_op_last && m_op_phase == PHASE_ARRAY));
+      bist_last_issue == $past(rst_n && transfer && m_op_last && m_op_phase == PHASE_ARRAY));
 
   a_session_fields :
   assert property (@(posedge clk) disable iff (!rst_n) m_op_valid |->

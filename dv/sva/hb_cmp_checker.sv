@@ -156,9 +156,11 @@ module hb_cmp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (claims_upstream + int'(skid_count) < SKID_DEPTH) |-> !s_op_stall);
 
+  // A reset clears the flag, so a stall seen in the last reset cycle is not
+  // counted. After a one-cycle reset the held operation is still offered then.
   stall_counted :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_stall_cycle == $past(
-      s_op_valid && s_op_stall
+      rst_n && s_op_valid && s_op_stall
   ));
 
   // ------------------------------------------------------------- phase tags

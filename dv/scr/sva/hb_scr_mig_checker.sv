@@ -287,9 +287,11 @@ module hb_scr_mig_checker #(
   a_window_queue_empty :
   assert property (@(posedge clk) disable iff (!rst_n) mig_window_drained |-> queue_valid == 2'b00);
 
+  // A reset in the drained cycle takes the strobe away, and ready is high in
+  // the first cycle after it.
   a_no_write_in_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      mig_window_drained
+      rst_n && mig_window_drained
   ) |-> !rep_snoop_valid);
 
   // ---------------------------------------------------------------- status pulses
