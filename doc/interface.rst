@@ -82,7 +82,7 @@ The register port is an APB4 slave with 32-bit data and a 12-bit address.
    * - ``s_apb_pready``
      - out
      - 1
-     - low during reset, high otherwise (no wait states)
+     - low during reset and in the first cycle after it, high otherwise
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -91,10 +91,12 @@ The register port is an APB4 slave with 32-bit data and a 12-bit address.
 A write takes effect at the clock edge that ends its setup phase, and a read
 returns the register values of its setup phase, so the response of the access
 phase leaves registers. A write whose access phase is cut by a reset has
-already taken effect and is then cleared by the reset. A write with PSTRB
-other than 4'b1111 is refused with PSLVERR and has no effect. PPROT is
-ignored. An access to an address not listed in section 3 is refused with
-PSLVERR, and a refused read returns zero.
+already taken effect and is then cleared by the reset. An access phase that
+the host holds across a reset is served as a new access. A write then takes
+effect again, and the access completes in the second cycle after reset. A
+write with PSTRB other than 4'b1111 is refused with PSLVERR and has no effect.
+PPROT is ignored. An access to an address not listed in section 3 is refused
+with PSLVERR, and a refused read returns zero.
 
 1.3 Memory port
 ---------------
@@ -376,8 +378,8 @@ RESULT exists for m below MEMORIES. START returns every RESULT to NOT_RUN,
 including those of memories that are not enabled. HEADERS and BITS_USED of
 FUSE_STATUS come from the last directory read: the one at the start of fuse
 programming, or the reload's, which takes BITS_USED from the ends of the valid
-headers. The fields of each register follow. Bits not listed read zero and
-ignore writes.
+headers and reads 32 x FUSE_BLOCKS when no header is valid. The fields of each
+register follow. Bits not listed read zero and ignore writes.
 
 .. list-table:: CTRL (0x000)
    :header-rows: 1
@@ -476,8 +478,10 @@ ignore writes.
      - RO
      - 0
      - 0 idle, 1 capture, 2 spare test, 3 seeding, 4 array test, 5 analysis,
-       6 write, 7 fuse programming (it may read 0 for a few cycles after
-       START and keeps its last value between memories)
+       6 write, 7 fuse programming. It may read 0 for a few cycles after
+       START. Between memories it keeps its last value while MEMORY already
+       names the next memory, so PHASE 6 marks the write of memory m only
+       when read after the analysis of memory m.
    * - 11:8
      - MEMORY
      - RO
@@ -528,6 +532,9 @@ ignore writes.
      - 64
      - program pulse width in cycles (0 is taken as 1)
 
+READ_CYCLES and PULSE_CYCLES read back as written. The clamp of both fields
+is applied when an access starts.
+
 .. list-table:: FUSE_STATUS (0x01C)
    :header-rows: 1
 
@@ -575,18 +582,18 @@ ignore writes.
      - ROWS
      - RO
      - 0
-     - enabled row entries after the session
+     - enabled row entries after the session, 0 in test-only mode
    * - 14:12
      - COLS
      - RO
      - 0
-     - enabled column entries after the session
+     - enabled column entries after the session, 0 in test-only mode
    * - 19:16
      - UNFUSED
      - RO
      - 0
      - enabled entries not yet fused, taken after the memory's write and
-       before fuse programming
+       before fuse programming, 0 in test-only mode
 
 .. list-table:: FAILS (0x028), LATENCY (0x020), STALLS (0x024)
    :header-rows: 1
@@ -603,7 +610,9 @@ ignore writes.
    * - LATENCY
      - 15:0
      - 0
-     - cycles from the last array operation to the analysis result
+     - cycles from the last array operation to the analysis result of the
+       last timed memory (specification, section 8.4). It reads 0 until a
+       memory has been timed after reset, and START does not clear it.
    * - STALLS
      - 31:0
      - 0
@@ -694,7 +703,8 @@ synchronous, active-low reset, and every output is driven from a register.
 --------------
 
 The root's ports are listed in this table. The host port follows the
-controller's APB conventions of section 1.2 with a 20-bit address.
+controller's APB conventions of section 1.2 with a 20-bit address, except
+that the root decodes bits 1:0 of its own register offsets (section 5.4).
 
 .. list-table:: hb_tan_root ports
    :header-rows: 1
@@ -913,11 +923,12 @@ address.
 5.4 Root registers
 ------------------
 
-The root's registers answer identifier 255. Their map is listed in this
-table, and ``sw/hb_tan_regs.h`` carries the same offsets and fields. A write
-needs PSTRB 4'b1111. A write with other strobes, a write to a read-only
-register and an access to an offset not listed are refused with PSLVERR and
-have no effect, and a refused read returns zero.
+The root's registers answer identifier 255. Their map is listed in this table,
+and ``sw/hb_tan_regs.h`` carries the same offsets and fields. An offset whose
+bits 1:0 are not zero is refused. A write needs PSTRB 4'b1111. A write with
+other strobes, a write to a read-only register and an access to an offset not
+listed are refused with PSLVERR and have no effect, and a refused read returns
+zero.
 
 .. list-table:: Root register map
    :header-rows: 1
@@ -1006,7 +1017,7 @@ as this table gives.
    * - Controller reset with a register access in flight
      - the leaf ends the transfer, PSLVERR to the host
    * - Host access held across a network reset
-     - completed with PSLVERR in the first cycle after reset and never
+     - completed with PSLVERR in the second cycle after reset and never
        resent; a write may have taken effect once
    * - Refusal in the same cycle as a W1C clear of IRQ_STATUS.REFUSED
      - the bit stays set
