@@ -590,8 +590,10 @@ small) for words still waiting in the skid buffer. The worst case is a
 program whose last reads return words with Sc failing bits in rows that are
 not covered, none of which is dropped, followed by a search that takes the last
 assignment and a walk of Sr rows. A search that finds no feasible assignment
-ends Sr+1 cycles earlier. The measured value of the last analyzed memory
-is readable in the LATENCY register.
+ends Sr+1 cycles earlier. The LATENCY register holds the value of the last
+timed memory, one whose analysis followed an array operation and ended without
+an abort. A memory whose program has no array operation is analyzed without
+being timed, so LATENCY keeps the value it had before that memory.
 
 9. Repair chain
 ===============
@@ -668,7 +670,8 @@ Memories with no spares at all do not appear. Each memory is described by one
 of two codes.
 
 - Run: a 0, then MEM_BITS bits holding k-1, most significant bit first. The
-  run covers the next k memories, which add nothing.
+  run covers the next k memories, which add nothing. Consecutive memories
+  that add nothing form one run.
 - Record: a 1, then for each entry of the segment in segment order one enable
   bit and, when that bit is 1, the entry's address most significant bit first.
 
@@ -762,14 +765,15 @@ included, and the reload is the sum over the slots.
 ABORT is honoured at the next safe point. Until the reload has finished it has
 no effect.
 
-- BIST (either phase): hb_bist stops at once and hb_cmp discards the
-  operations and words in flight.
+- BIST (either phase): hb_bist stops and hb_cmp discards the operations and
+  words in flight. The last operation on the memory port comes at most three
+  cycles after the setup phase of the ABORT write.
 - Seeding and analysis stop.
 - A capture rotation completes so that the ring stays aligned.
-- The write step is the commit point of a memory. Once it has started
-  (STATUS.PHASE reads 6) it completes, the update strobe is pulsed and the
-  memory's normal result is reported. The abort is then honoured before the
-  next memory.
+- The write step is the commit point of a memory. It starts when the
+  analysis ends with new lines and no ABORT is pending, and once started it
+  completes, the update strobe is pulsed and the memory's normal result is
+  reported. The abort is then honoured before the next memory.
 - Fuse programming: the pulse in progress completes and the block is left
   uncommitted (status ABORTED). A rotation in progress completes. hb_fuse
   sees the abort up to four cycles after the ABORT write takes effect, and a
