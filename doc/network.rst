@@ -265,7 +265,8 @@ cycle after it sent the last flit of the previous one.
 ``irq`` and ``ready`` are levels, registered at both ends of every hop. A
 leaf forwards its controller's ``irq`` and ``ready``, a hub sends the OR of
 its ports' ``irq`` and the AND of their ``ready``, and the root shows both in
-its registers. Each hop adds two cycles.
+its registers. The ready and irq summaries at the root are current at most
+2 (H + 1) + 2 cycles after a change at a leaf H hub levels below.
 
 4. Root
 =======
@@ -301,11 +302,11 @@ the network. The root's APB outputs come from flops.
      - root register, no wait beyond the register stage
 
 An access phase that the host still holds in the first cycle after a network
-reset has no setup phase that the root saw. It is completed at once with
-PSLVERR and is never sent into the network, because its REG_REQ may already
-have been performed before the reset. Such a write may have taken effect once
-at its controller. A setup phase in the first cycle after reset starts a
-normal access.
+reset has no setup phase that the root saw. It is completed with PSLVERR in
+the second cycle after reset and is never sent into the network, because its
+REG_REQ may already have been performed before the reset. Such a write may
+have taken effect once at its controller. A setup phase in the first cycle
+after reset starts a normal access.
 
 4.2 Root registers
 ------------------
@@ -428,6 +429,12 @@ therefore still sees one access, and the controller drops both requests for
 at least one cycle between accesses. A refused response is presented like
 any other, with zero data.
 
+The leaf offers no fuse request while a register transfer is pending or open
+at it, and its link sends that transfer's REG_RSP first. A request that meets
+a register transfer therefore has the first flit of its FUSE_REQ on the link
+7 cycles after the last cycle of the transfer, instead of one cycle after the
+request.
+
 The leaf has one fuse request in flight. If the controller's request drops
 before the response is presented, which only a controller reset does, the
 leaf discards the response when it arrives and starts no new request before
@@ -454,9 +461,9 @@ APB ports are idle, the wait outputs are high and the fuse box port is low.
 As in the controller, PREADY, the leaves' PSEL and PENABLE, the wait outputs
 and the fuse box strobes are their flops gated with the reset, so they take
 their reset value in the first cycle of a reset. A leaf's PSEL and PENABLE are
-also gated with its controller's reset. The ready and irq summaries at the
-root are current 2 (H + 1) + 2 cycles after a change at a leaf H hub levels
-below.
+also gated with its controller's reset. The sideband flops reset low, so the
+ready and irq summaries at the root read low after a network reset until the
+leaves' levels have crossed the tree (section 3.4).
 
 .. list-table:: Reset cases
    :header-rows: 1
@@ -465,7 +472,7 @@ below.
      - Outcome
    * - Network reset during a unicast register access
      - Every node clears. The host access held across the reset completes
-       in the first cycle after reset with PSLVERR and is not resent. A write
+       in the second cycle after reset with PSLVERR and is not resent. A write
        may have taken effect once at its controller, and a transfer cut at
        the leaf ends with PSEL low in the reset cycle.
    * - Network reset during a broadcast write
@@ -585,7 +592,10 @@ PSEL to PREADY for a leaf H hub levels below the root, which is 38 cycles
 for leaves 0 and 1 of the test build. A write sends a REG_REQ four flits
 longer. A fuse read on an idle network with a T-cycle access takes
 17 + 8 H + T cycles from the request to the sample, which is 49 cycles for
-leaves 0 and 1 with T = 16. The stress tests measure both (README).
+leaves 0 and 1 with T = 16. Both figures count the first and the last cycle,
+that is the first cycle of PSEL and the cycle with PREADY high, or the first
+cycle of the request and the cycle of the sample. The stress tests measure
+both (README).
 
 9.3 Fuse wait bound
 -------------------
@@ -631,13 +641,15 @@ leaves 2 and 3 (H = 1). The cycle model of the hub's up path has no window
 stage, so its own bound lacks the added cycle.
 
 The controller sees the wait from its request to the cycle in which the leaf
-drops ``s_fuse_wait``. That adds one cycle at the leaf before the first
-flit, the access itself (T at most), two cycles from the end of the access
-to the first flit of the FUSE_RSP, up to 7 cycles behind a REG_REQ write at
-the root's down sender, 2 (H + 1) cycles of hops, the 6 flits of the
-response and one cycle at the leaf. The protocol models check the bound at
-their size (``doc/protocol_models.rst``), and the stress tests measure the
-worst wait of every leaf against it.
+drops ``s_fuse_wait``. That adds the time from the request to the first flit,
+the access itself (T at most), two cycles from the end of the access to the
+first flit of the FUSE_RSP, up to 7 cycles behind a REG_REQ write at the
+root's down sender, 2 (H + 1) cycles of hops, the 6 flits of the response and
+one cycle at the leaf. The time to the first flit is one cycle, or, for a
+request that meets a register transfer at its leaf, the hold of section 6.2,
+which ends at most 7 cycles after the last cycle of that transfer. The
+protocol models check the bound at their size (``doc/protocol_models.rst``),
+and the stress tests measure the worst wait of every leaf against it.
 
 9.4 Reload of all controllers at once
 -------------------------------------
@@ -682,8 +694,7 @@ stale and presenting) and an armed flag. The flag is set by every cycle with
 both requests low and by the network reset, and is cleared when an access
 starts, so an access starts when the flag is set, a request is high and no
 request is in flight. A request that drops while waiting moves to stale,
-and the answer is discarded there. No fuse request is offered while a
-register transfer is open.
+and the answer is discarded there.
 
 10.3 Hub
 --------
