@@ -358,8 +358,8 @@ module hb_scr_alloc #(
   wire [FIELD-1:0] abort_col = cell_known ? col_field : line_col;
 
   wire [2:0] sw_why = repair_enable ? WHY_OUT_OF_RANGE : WHY_REPAIR_OFF;
-  wire [3:0] no_spare_detail = software_reg ? {kind_reg, 3'b001}
-                                            : {choice_wanted_column, choice_crossing, 2'b00};
+  // NO_SPARE flags: column wanted, crossing cell, software request
+  wire [3:0] no_spare_detail = {choice_wanted_column, choice_crossing, software_reg, 1'b0};
   wire [FIELD-1:0] no_spare_row = software_reg ? line_row : row_field;
   wire [FIELD-1:0] no_spare_col = software_reg ? line_col : col_field;
 
