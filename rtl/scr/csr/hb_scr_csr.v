@@ -130,8 +130,6 @@ module hb_scr_csr #(
   reg  [          31:0] prdata_reg;
   reg                   scrub_enable_reg;
   reg                   repair_enable_reg;
-  reg                   init_start_reg;
-  reg                   clear_reg;
   reg  [          15:0] rate_reg;
   reg  [          15:0] steal_reg;
   reg  [  MEMORIES-1:0] mem_enable_reg;
@@ -265,12 +263,17 @@ module hb_scr_csr #(
   // ------------------------------------------------------------ control
   wire ctrl_write = write && hit_ctrl;
 
+  // The command pulses come straight from the setup decode, so they act at
+  // the edge that ends the setup phase like any other write. From a flop a
+  // clear would wipe the count of an event at that edge, and a hard cell
+  // reported in the next cycle could start ahead of INIT_CHAIN.
+  wire init_write = ctrl_write && s_apb_pwdata[CTRL_INIT_CHAIN];
+  wire clear_write = ctrl_write && s_apb_pwdata[CTRL_CLEAR];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_enable_reg  <= 1'b0;
       repair_enable_reg <= 1'b0;
-      init_start_reg    <= 1'b0;
-      clear_reg         <= 1'b0;
       rate_reg          <= 16'd0;
       steal_reg         <= SCR_STEAL_RESET;
       mem_enable_reg    <= {MEMORIES{1'b1}};
@@ -281,8 +284,6 @@ module hb_scr_csr #(
         scrub_enable_reg  <= s_apb_pwdata[CTRL_SCRUB_EN];
         repair_enable_reg <= s_apb_pwdata[CTRL_REPAIR_EN];
       end
-      init_start_reg <= ctrl_write && s_apb_pwdata[CTRL_INIT_CHAIN];
-      clear_reg      <= ctrl_write && s_apb_pwdata[CTRL_CLEAR];
       if (write && hit_rate) begin
         rate_reg <= s_apb_pwdata[15:0];
       end
@@ -365,8 +366,8 @@ module hb_scr_csr #(
 
   assign scrub_enable  = scrub_enable_reg;
   assign repair_enable = repair_enable_reg;
-  assign init_start    = init_start_reg;
-  assign clear         = clear_reg;
+  assign init_start    = init_write;
+  assign clear         = clear_write;
   assign rate          = rate_reg;
   assign steal         = steal_reg;
   assign mem_enable    = mem_enable_reg;
