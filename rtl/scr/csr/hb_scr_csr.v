@@ -136,7 +136,6 @@ module hb_scr_csr #(
   reg  [  IRQ_BITS-1:0] irq_status_reg;
   reg  [  IRQ_BITS-1:0] irq_enable_reg;
   reg                   irq_reg;
-  reg                   log_pop_reg;
   reg                   sw_pending_reg;
   reg                   sw_running_reg;
   reg  [           3:0] sw_memory_reg;
@@ -263,12 +262,14 @@ module hb_scr_csr #(
   // ------------------------------------------------------------ control
   wire ctrl_write = write && hit_ctrl;
 
-  // The command pulses come straight from the setup decode, so they act at
-  // the edge that ends the setup phase like any other write. From a flop a
-  // clear would wipe the count of an event at that edge, and a hard cell
-  // reported in the next cycle could start ahead of INIT_CHAIN.
+  // The command pulses and the LOG_DATA pop come straight from the setup
+  // decode, so they act at the edge that ends the setup phase like any other
+  // write. From a flop a clear would wipe the count of an event at that edge,
+  // a hard cell reported in the next cycle could start ahead of INIT_CHAIN,
+  // and a read of an empty log would remove an entry that arrived at the edge.
   wire init_write = ctrl_write && s_apb_pwdata[CTRL_INIT_CHAIN];
   wire clear_write = ctrl_write && s_apb_pwdata[CTRL_CLEAR];
+  wire log_read = read && hit_log_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -278,7 +279,6 @@ module hb_scr_csr #(
       steal_reg         <= SCR_STEAL_RESET;
       mem_enable_reg    <= {MEMORIES{1'b1}};
       irq_enable_reg    <= {IRQ_BITS{1'b0}};
-      log_pop_reg       <= 1'b0;
     end else begin
       if (ctrl_write) begin
         scrub_enable_reg  <= s_apb_pwdata[CTRL_SCRUB_EN];
@@ -296,7 +296,6 @@ module hb_scr_csr #(
       if (write && hit_irq_enable) begin
         irq_enable_reg <= s_apb_pwdata[IRQ_BITS-1:0];
       end
-      log_pop_reg <= read && hit_log_data;
     end
   end
 
@@ -371,7 +370,7 @@ module hb_scr_csr #(
   assign rate          = rate_reg;
   assign steal         = steal_reg;
   assign mem_enable    = mem_enable_reg;
-  assign log_pop       = log_pop_reg;
+  assign log_pop       = log_read;
 
   assign sw_valid      = sw_pending_reg;
   assign sw_memory     = sw_memory_reg;

@@ -124,6 +124,10 @@ module hb_scr_log #(
 
   wire [FILL_BITS-1:0] added = {{(FILL_BITS - 1) {1'b0}}, take_first} +
       {{(FILL_BITS - 1) {1'b0}}, take_second};
+  wire [FILL_BITS-1:0] fill_added = fill_reg + added;
+
+  // The pop comes from the APB setup decode, so it only selects.
+  wire [FILL_BITS-1:0] fill_next = pop ? fill_added - 1'b1 : fill_added;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -131,7 +135,7 @@ module hb_scr_log #(
       write_reg <= {POINTER_BITS{1'b0}};
       read_reg  <= {POINTER_BITS{1'b0}};
     end else begin
-      fill_reg <= fill_reg + added - {{(FILL_BITS - 1) {1'b0}}, pop};
+      fill_reg <= fill_next;
       if (take_second) begin
         write_reg <= write_next2;
       end else if (take_first) begin
