@@ -541,6 +541,7 @@ package hb_scr_ref_pkg;
           last.result = RESULT_NO_SPARE;
           last.kind   = kind;
           last.entry  = 0;
+          last.line   = kind == KIND_ROW ? row : column;
           return;
         end
         line = chosen == KIND_ROW ? row : column;
@@ -581,9 +582,12 @@ package hb_scr_ref_pkg;
       last.line      = 0;
       last.check_row = row;
       last.check_mux = mux;
+      // A crossing cell wants no kind, so REPAIR_RESULT has no line to give.
       if (row_done && col_done) begin
         logs.push_back(scr_log(LOG_NO_SPARE, m, row, column, 4));
         last.result = RESULT_NO_SPARE;
+        last.kind   = -1;
+        last.entry  = 0;
         return;
       end
       kind = row_done ? KIND_COLUMN : col_done ? KIND_ROW : -1;

@@ -41,6 +41,8 @@ package hb_scr_tests_pkg;
       "spare_bad_crossing": begin hb_scr_spare_bad_crossing test = new(env); return test; end
       "sw_repair":          begin hb_scr_sw_repair test = new(env); return test; end
       "sw_refused":         begin hb_scr_sw_refused test = new(env); return test; end
+      "sw_no_spare":        begin hb_scr_sw_no_spare test = new(env); return test; end
+      "sw_no_spare_bad":    begin hb_scr_sw_no_spare_bad test = new(env); return test; end
       "init_chain":         begin hb_scr_init_chain test = new(env); return test; end
       "repair_latency":     begin hb_scr_repair_latency test = new(env); return test; end
       "update_window":      begin hb_scr_update_window test = new(env); return test; end

@@ -27,16 +27,20 @@ virtual class hb_scr_repair_test extends hb_scr_test;
     wait_outcome(count, 400000);
   endtask
 
+  // Without a repair ENTRY reads 0, and COLUMN and LINE give the kind and
+  // line wanted, which a crossing cell does not have.
   task check_result();
     bit [31:0] expected = 0;
-    expected[3:0]   = env.alloc.last.result;
-    expected[7:4]   = env.alloc.last.memory;
-    if (env.alloc.last.result == RESULT_REPAIRED) begin
+    bit [31:0] mask = 32'h8000_0EFF;
+    expected[3:0] = env.alloc.last.result;
+    expected[7:4] = env.alloc.last.memory;
+    if (env.alloc.last.kind >= 0) begin
       expected[8]     = env.alloc.last.kind == KIND_COLUMN;
-      expected[11:9]  = env.alloc.last.entry;
       expected[25:16] = env.alloc.last.line;
-      env.expect_reg(SCR_REG_REPAIR_RESULT, expected, 32'h83FF_0FFF, "REPAIR_RESULT");
-    end else env.expect_reg(SCR_REG_REPAIR_RESULT, expected, 32'h0000_00FF, "REPAIR_RESULT");
+      mask |= 32'h03FF_0100;
+    end
+    if (env.alloc.last.result == RESULT_REPAIRED) expected[11:9] = env.alloc.last.entry;
+    env.expect_reg(SCR_REG_REPAIR_RESULT, expected, mask, "REPAIR_RESULT");
   endtask
 
   // every word of the repaired row read back after the repair
@@ -517,5 +521,73 @@ class hb_scr_update_window extends hb_scr_repair_test;
   task body();
     window(0, 210, 4, 12, 1'b0, 5);
     window(env.group.memories > 4 ? 3 : 1, 33, 1, 4, 1'b1, 8);
+  endtask
+endclass
+
+// ----------------------------------------------------------- sw_no_spare
+// Software requests that find no free usable spare of their kind, in a
+// memory without spare rows and in one whose spares are all in use. Each is
+// logged NO_SPARE with the software bit.
+class hb_scr_sw_no_spare extends hb_scr_sw_repair;
+  int full = 0;
+  int outcomes;
+
+  function new(hb_scr_env env);
+    super.new(env);
+  endfunction
+
+  function void setup();
+    for (int e = 0; e < env.group.sr[full]; e++)
+      env.alloc.set_entry(full, KIND_ROW, e, 1'b1, 10 + 2 * e);
+    for (int j = 0; j < env.group.sc[full]; j++)
+      env.alloc.set_entry(full, KIND_COLUMN, j, 1'b1, 30 + 3 * j);
+  endfunction
+
+  task body();
+    int no_rows = -1;
+    for (int m = env.group.memories - 1; m >= 0; m--) if (env.group.sr[m] == 0) no_rows = m;
+    void'(env.sb.check(no_rows >= 0, "group has a memory without spare rows"));
+    env.configure(1'b0, 1'b1, 0, 64, 0);
+    if (no_rows >= 0) no_spare_request(no_rows, 1'b0, env.group.rows[no_rows] > 251 ? 251 : 1);
+    no_spare_request(full, 1'b0, 200);
+    no_spare_request(full, 1'b1, env.group.columns(full) - 2);
+    env.expect_reg(SCR_REG_IRQ_STATUS, 32'h08, 32'h08, "IRQ_STATUS.REPAIR_FAIL");
+    env.check_counters(0, 0, 0, 0, -1);
+  endtask
+
+  task no_spare_request(int m, bit column_kind, int line);
+    request(m, column_kind, line, ++outcomes);
+    void'(env.sb.check(env.alloc.last.result == RESULT_NO_SPARE &&
+                       (env.alloc.last.kind == KIND_COLUMN) == column_kind,
+                       "model did not end the request with NO_SPARE"));
+  endtask
+endclass
+
+// ------------------------------------------------------- sw_no_spare_bad
+// Every spare of the requested kind fails its test, one SPARE_BAD entry
+// each, and the request ends NO_SPARE with the software bit.
+class hb_scr_sw_no_spare_bad extends hb_scr_sw_no_spare;
+  function new(hb_scr_env env);
+    super.new(env);
+  endfunction
+
+  function void setup();
+  endfunction
+
+  task body();
+    int m = -1;
+    for (int k = env.group.memories - 1; k > 0; k--)
+      if (env.group.sr[k] > 0 && env.group.sc[k] > 0) m = k;
+    void'(env.sb.check(m > 0, "group has a memory with both kinds of spare"));
+    if (m < 0) return;
+    env.configure(1'b0, 1'b1, 0, 64, 0);
+    for (int e = 0; e < env.group.sr[m]; e++)
+      env.spare_fault(m, AREA_ROW_CELL, e, (5 * e + 1) % env.group.columns(m));
+    for (int j = 0; j < env.group.sc[m]; j++) env.spare_fault(m, AREA_COL_CELL, 7 + 11 * j, j);
+    no_spare_request(m, 1'b0, 66);
+    no_spare_request(m, 1'b1, 9);
+    env.expect_reg(SCR_REG_IRQ_STATUS, 32'h88, 32'h88, "IRQ_STATUS.SPARE_BAD and REPAIR_FAIL");
+    env.check_counters(0, 0, 0, 0, -1);
+    env.check_bad_spares();
   endtask
 endclass
