@@ -28,11 +28,22 @@ class hb_scr_apb;
 
   task transfer(bit write, bit [11:0] address, bit [31:0] data, output bit [31:0] read_data,
                 output bit error);
+    bit late;
+    transfer_at(write, address, data, 0, read_data, error, late);
+  endtask
+
+  // The setup phase is placed in cycle setup_cycle of vif.cycle, or in the
+  // next free cycle with late set when that cycle has passed.
+  task transfer_at(bit write, bit [11:0] address, bit [31:0] data, longint setup_cycle,
+                   output bit [31:0] read_data, output bit error, output bit late);
     int waited = 0;
     bit done = 0;
     lock.get();
-    @(posedge vif.clk);
-    #1;
+    do begin
+      @(posedge vif.clk);
+      #1;
+    end while (vif.cycle < setup_cycle);
+    late = vif.cycle != setup_cycle && setup_cycle != 0;
     vif.psel    = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite  = write;

@@ -278,6 +278,24 @@ class hb_scr_env;
     apb.read(address, data);
   endtask
 
+  // Accesses with the setup phase in a given cycle
+  task write_at(bit [11:0] address, bit [31:0] data, longint setup_cycle);
+    bit [31:0] ignored;
+    bit        error;
+    bit        late;
+    apb.transfer_at(1'b1, address, data, setup_cycle, ignored, error, late);
+    void'(sb.check(!error && !late, $sformatf("write of %h with its setup phase in cycle %0d%s",
+                                              address, setup_cycle, late ? " came late" : "")));
+  endtask
+
+  task read_at(bit [11:0] address, longint setup_cycle, output bit [31:0] data);
+    bit error;
+    bit late;
+    apb.transfer_at(1'b0, address, 32'h0, setup_cycle, data, error, late);
+    void'(sb.check(!error && !late, $sformatf("read of %h with its setup phase in cycle %0d%s",
+                                              address, setup_cycle, late ? " came late" : "")));
+  endtask
+
   task configure(bit scrub, bit repair, int rate = 0, int steal = 64, int mem_enable = -1);
     bit [31:0] enable = mem_enable < 0 ? (32'h1 << group.memories) - 1 : mem_enable;
     write_reg(SCR_REG_RATE, rate);

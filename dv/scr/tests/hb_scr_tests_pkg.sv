@@ -19,6 +19,7 @@ package hb_scr_tests_pkg;
   `include "hb_scr_tests_random.svh"
   `include "hb_scr_tests_model.svh"
   `include "hb_scr_tests_extra.svh"
+  `include "hb_scr_tests_meet.svh"
 
   function automatic hb_scr_test create(string name, hb_scr_env env);
     case (name)
@@ -41,6 +42,8 @@ package hb_scr_tests_pkg;
       "spare_bad_crossing": begin hb_scr_spare_bad_crossing test = new(env); return test; end
       "sw_repair":          begin hb_scr_sw_repair test = new(env); return test; end
       "sw_refused":         begin hb_scr_sw_refused test = new(env); return test; end
+      "clear_event":        begin hb_scr_clear_event test = new(env); return test; end
+      "log_read_event":     begin hb_scr_log_read_event test = new(env); return test; end
       "sw_no_spare":        begin hb_scr_sw_no_spare test = new(env); return test; end
       "sw_no_spare_bad":    begin hb_scr_sw_no_spare_bad test = new(env); return test; end
       "init_chain":         begin hb_scr_init_chain test = new(env); return test; end
