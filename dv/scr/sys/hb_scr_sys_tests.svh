@@ -10,6 +10,10 @@ class hb_scr_sys_tests;
   int            ring_bits;
   scr_repair_t   fused[$];
 
+  // Short runs reset for exactly one cycle, at points drawn from the seed.
+  bit            short_reset;
+  int            reset_length = 8;
+
   function new(hb_scr_sys_env env);
     this.env  = env;
     ring_bits = env.group.chain_bits() + 1;
@@ -286,17 +290,21 @@ class hb_scr_sys_tests;
       env.wait_shifts(shifts_start + ring_bits + 40);
       env.scr_status(status);
       void'(env.sb.compare(phase_of(status), PHASE_COPY, "PHASE in the write rotation"));
-      env.wait_shifts(shifts_start + ring_bits + 90);
+      env.wait_shifts(shifts_start + ring_bits +
+                      (short_reset ? 45 + env.rng.below(ring_bits - 60) : 90));
     end else begin
+      // A column copy outlasts the write rotation by about 9 rows(m) - L.
+      int span = 9 * env.group.rows[m] - ring_bits - 100;
       env.wait_shifts(shifts_start + 2 * ring_bits);
-      env.cycles(30);
+      env.cycles(short_reset && want.kind == KIND_COLUMN && span > 1 ? 30 + env.rng.below(span) :
+                 30);
       env.scr_status(status);
       void'(env.sb.compare(phase_of(status), PHASE_COPY, "PHASE in the copy after the rotation"));
     end
     void'(env.sb.compare(env.sys.updates, updates_start,
                          $sformatf("no update before the %s ended", where)));
     env.traffic(1'b1, 100, 30);
-    env.controller_reset(8, shifts_at_reset);
+    env.controller_reset(reset_length, shifts_at_reset);
     void'(env.sb.check(env.sys.shifts - shifts_at_reset <= 1, $sformatf(
                        "%0d shifts after the first reset cycle, the grant falls at once",
                        env.sys.shifts - shifts_at_reset)));
@@ -373,9 +381,12 @@ class hb_scr_sys_tests;
     if (early) begin
       env.vif.rst_n = 1'b0;
       env.apb.idle();
-      env.cycles(8);
+      env.cycles(reset_length);
       #1 env.vif.rst_n = 1'b1;
-    end else env.reset(8);
+    end else begin
+      if (short_reset) env.cycles(env.rng.below(20));
+      env.reset(reset_length);
+    end
     pulsed        = env.sys.updates != updates_start;
     release_cycle = env.vif.released;
     env.cycles(4);
@@ -442,7 +453,8 @@ class hb_scr_sys_tests;
     shifts_start  = env.sys.shifts;
     updates_start = env.sys.updates;
     env.scr_control(1'b1, 1'b1);
-    env.wait_shifts(shifts_start + ring_bits + 90);
+    env.wait_shifts(shifts_start + ring_bits +
+                    (short_reset ? 20 + env.rng.below(ring_bits - 40) : 90));
     env.traffic(1'b1, 100, 30);
     engine_reset_first_cycle(m, env.agents[m].address(row, mux), control);
     release_cycle = env.scr_vif.released;
@@ -468,7 +480,7 @@ class hb_scr_sys_tests;
 
     // the controller's reload ends it
     want = expect_repair(m, row, mux, bit_index);
-    env.reset(8);
+    env.reset(reset_length);
     env.scr_status(status);
     void'(env.sb.compare(status[STATUS_CHAIN_GRANT], 0, "no grant during the reload"));
     env.wait_ready();
@@ -506,7 +518,7 @@ class hb_scr_sys_tests;
     @(posedge env.vif.clk);
     #1 env.scr_vif.rst_n = 1'b0;
     env.scr_apb.idle();
-    env.cycles(4);
+    env.cycles(short_reset ? reset_length : 4);
     #1;
     env.scr_vif.rst_n    = 1'b1;
     env.sys.event_valid  = 1'b1;
@@ -624,6 +636,16 @@ task automatic run(virtual hb_tb_if ctrl_vif, virtual hb_tb_if scr_vif,
     "sys_reload_drop":     tests.reload_drop();
     "sys_ctrl_reset":      tests.ctrl_reset();
     "sys_reload_required": tests.reload_required();
+    "sys_ctrl_reset_short": begin
+      tests.short_reset  = 1'b1;
+      tests.reset_length = 1;
+      tests.ctrl_reset();
+    end
+    "sys_reload_required_short": begin
+      tests.short_reset  = 1'b1;
+      tests.reset_length = 1;
+      tests.reload_required();
+    end
     "sys_session_held":    tests.session_held();
     default:               void'(env.sb.check(0, $sformatf("unknown test %s", name)));
   endcase

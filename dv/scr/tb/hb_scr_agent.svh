@@ -49,6 +49,7 @@ class hb_scr_agent;
   longint              run_start [$];
   int                  run_length[$];
   longint              last_take;
+  longint              recent_takes[$];
   longint              last_write_cycle;
   longint              write_cycles[$];
   int                  last_write_word;
@@ -145,6 +146,8 @@ class hb_scr_agent;
 
     if (active && ready === 1'b1) begin
       last_take = cycle;
+      recent_takes.push_back(cycle);
+      if (recent_takes.size() > 32) void'(recent_takes.pop_front());
       if (current.write) begin
         shadow[current.word] = current.data;
         poison[current.word] = 0;
@@ -180,6 +183,11 @@ class hb_scr_agent;
                              memory, read.word / group.cm[memory], read.word % group.cm[memory],
                              data & ((128'h1 << group.width[memory]) - 1), decoded.kind,
                              read.expected)));
+  endfunction
+
+  function bit took(longint cycle);
+    foreach (recent_takes[k]) if (recent_takes[k] == cycle) return 1;
+    return 0;
   endfunction
 
   function bit idle();

@@ -59,6 +59,31 @@ package hb_scr_tests_pkg;
       "reset_copy":         begin hb_scr_reset_copy test = new(env); return test; end
       "reset_rotation":     begin hb_scr_reset_rotation test = new(env); return test; end
       "reset_window":       begin hb_scr_reset_window test = new(env); return test; end
+      "reset_fix_short": begin
+        hb_scr_reset_fix test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_test_short": begin
+        hb_scr_reset_test_phase test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_copy_short": begin
+        hb_scr_reset_copy test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_rotation_short": begin
+        hb_scr_reset_rotation test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_window_short": begin
+        hb_scr_reset_window test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
       "abort_restore":      begin hb_scr_abort_restore test = new(env); return test; end
       "random":             begin hb_scr_random test = new(env); return test; end
       "traffic":            begin hb_scr_traffic test = new(env); return test; end

@@ -10,8 +10,15 @@ virtual class hb_scr_reset_test extends hb_scr_test;
   int mux = 6;
   int bit_index = 13;
 
+  // one-cycle resets at points drawn from the test's random stream
+  bit short_reset;
+
   function new(hb_scr_env env);
     super.new(env);
+  endfunction
+
+  function int reset_point(int span);
+    return short_reset ? rng().below(span) : env.seed % span;
   endfunction
 
   task reset_under_traffic(bit drain = 1);
@@ -23,13 +30,59 @@ virtual class hb_scr_reset_test extends hb_scr_test;
     env.sb.expected.delete();
     env.sb.observed.delete();
     env.sb.allowed.delete();
-    reset_engine(3 + env.seed % 4);
-    @(env.sampled);
-    void'(env.sb.check(env.agents[other].last_take == env.cycle,
-                       "no functional access taken in the first cycle after reset"));
+    if (short_reset) reset_pulse(other);
+    else begin
+      reset_engine(3 + env.seed % 4);
+      @(env.sampled);
+      void'(env.sb.check(env.agents[other].last_take == env.cycle,
+                         "no functional access taken in the first cycle after reset"));
+    end
     env.agents[other].busy = 30;
     env.log_poll = 1;
     env.cycles(4);
+  endtask
+
+  // rst_n low for exactly one cycle. The cycle after it holds the setup
+  // phase of an ID read and a functional access of the saturated memory.
+  task reset_pulse(int other);
+    bit [31:0] id;
+    bit        ready;
+    longint    first;
+    env.log_lock.get();
+    env.apb.lock.get();
+    @(posedge env.vif.clk);
+    #1 env.vif.rst_n = 1'b0;
+    @(posedge env.vif.clk);
+    #1;
+    env.vif.rst_n   = 1'b1;
+    first           = env.vif.cycle;
+    env.vif.psel    = 1'b1;
+    env.vif.penable = 1'b0;
+    env.vif.pwrite  = 1'b0;
+    env.vif.paddr   = SCR_REG_ID;
+    env.vif.pprot   = 3'd2;
+    @(posedge env.vif.clk);
+    #1 env.vif.penable = 1'b1;
+    @(negedge env.vif.clk);
+    ready = env.vif.pready === 1'b1;
+    id    = env.vif.prdata;
+    @(posedge env.vif.clk);
+    #1 env.apb.idle();
+    env.apb.lock.put();
+    env.log_lock.put();
+    env.alloc.repair_enable = 0;
+    env.alloc.history.delete();
+    for (int k = 0; k < env.group.memories; k++)
+      for (int e = 0; e < 8; e++) begin
+        env.alloc.bad_row[k][e] = 0;
+        env.alloc.bad_col[k][e] = 0;
+      end
+    $display("%s: one-cycle engine reset in cycle %0d", env.test, first - 1);
+    void'(env.sb.check(ready && id == SCR_ID_VALUE, $sformatf(
+                       "ID read with its setup phase in the first cycle after reset: PREADY %0d, %h",
+                       ready, id)));
+    void'(env.sb.check(env.agents[other].took(first), $sformatf(
+                       "no functional access taken in cycle %0d, the first after reset", first)));
   endtask
 
   // After the reset the repair is not in place and the ring is reloaded, as a
@@ -76,7 +129,7 @@ class hb_scr_reset_fix extends hb_scr_reset_test;
     protect(m, row, mux);
     env.configure(1'b1, 1'b0, 0, 64, only(m));
     wait_engine(m, 1'b0, row, mux, 1'b0, 40000, seen);
-    env.cycles(env.seed % 12);
+    env.cycles(reset_point(12));
     reset_under_traffic();
     env.sb.allow_log(soft_entry(m, row, mux, 7));
     env.exact_contents = 1;
@@ -95,7 +148,7 @@ class hb_scr_reset_test_phase extends hb_scr_reset_test;
     bit seen;
     start_repair();
     wait_spare_access(m, 100000, seen);
-    env.cycles(env.seed % 20);
+    env.cycles(reset_point(20));
     reset_under_traffic();
     repair_again();
   endtask
@@ -114,7 +167,7 @@ class hb_scr_reset_copy extends hb_scr_reset_test;
     start_repair();
     env.agents[m].busy = 40;
     wait_write_rotation(m, 100000, seen);
-    env.cycles(env.seed % 8);
+    env.cycles(reset_point(8));
     reset_under_traffic();
     env.agents[m].busy = 20;
     repair_again();
@@ -132,7 +185,7 @@ class hb_scr_reset_rotation extends hb_scr_reset_test;
     longint shifts = env.shifts;
     start_repair();
     for (int k = 0; k < 100000 && env.shifts == shifts; k++) @(env.sampled);
-    env.cycles(env.seed % 100);
+    env.cycles(reset_point(100));
     void'(env.sb.check(env.vif.chain_request === 1'b1, "capture rotation already over"));
     reset_under_traffic();
     repair_again();
@@ -166,7 +219,8 @@ class hb_scr_reset_window extends hb_scr_reset_test;
       if (env.shifts - shifts >= ring - 1 && env.vif.fn_ready[m] !== 1'b1) break;
     end
     // odd seeds reset before the strobe, even seeds after it
-    env.cycles(env.seed % 2 ? 0 : 12);
+    if (short_reset) env.cycles(env.seed % 2 ? 0 : 8 + rng().below(12));
+    else env.cycles(env.seed % 2 ? 0 : 12);
     reset_under_traffic(1'b0);
     if (env.update_cycles.size() == 0) env.alloc.segment[m] = saved;
     $display("reset_window: reset %s the update strobe",
