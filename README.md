@@ -283,16 +283,20 @@ step and outcome, spare test failures in rows, columns and crossing cells,
 functional writes racing the write-back, the reread, a read-modify-write and
 a copy, a full mirror queue, the update window, saturated traffic with the
 guard, the throughput and repair latency against the specification's
-formulas, software requests, INIT_CHAIN, aborts with the restore rotation, an
-engine reset in every phase with an access in the first cycle after it, full
-event queue and log, random traffic with random errors, the review cases S1
+formulas, software requests with every result including NO_SPARE, INIT_CHAIN,
+aborts with the restore rotation, an engine reset in every phase, of several
+cycles and of exactly one cycle, with an access in the first cycle after it,
+CTRL.CLEAR, W1C writes and LOG_DATA reads with their setup phase in the
+cycle of a counted event and in the cycles on either side, full event queue
+and log, random traffic with random errors, the review cases S1
 to S7, and one directed test per counterexample of the coherence model. The
 system build bench runs a small controller and the engine on four macros
 through the chain multiplexer: a repair made by the engine under traffic and
 then fused by a controller session and present after a reset and reload, an
 unfused repair dropped by a controller reload, controller resets during the
 copy, the write rotation and the window, an engine reset in mid-rotation with
-the reload-required flag, and a controller session started while the engine
+the reload-required flag, each reset also of exactly one cycle at random
+points, and a controller session started while the engine
 holds the chain. A bench of the chain multiplexer alone checks its grant
 rules and shift count. Known failing engine runs are listed in
 `dv/scr/known_failures.txt` and `dv/scr/sys/known_failures.txt`, both empty
@@ -563,8 +567,16 @@ Each entry names a miss, a part not built or a weakness found so far.
 - The engine's reference model decides spare test outcomes for stuck and
   transition cells only. A coupling fault in a spare is seen only by the
   check read after the repair (check_fail).
-- The engine bench does not reset the engine during INIT_CHAIN and does not
-  race a W1C write of IRQ_STATUS with a new event. Grant loss is tested on the
-  system build only, because the engine bench ties the grant high.
+- The engine bench does not reset the engine during INIT_CHAIN. Grant loss is
+  tested on the system build only, because the engine bench ties the grant
+  high.
+- IRQ_STATUS.UNCORR, HARD and DROP are set two cycles after the counter and
+  the log entry of their event, and PASS in the cycle of its count. The
+  specification does not fix the cycle of a status bit, so clear_event
+  places its W1C writes against the cycle that sets the bit, seen on irq.
+  The cycle of PASS_COUNT is taken from the same bit, because no port
+  shows the count itself.
+- CANCEL_COUNT and FIX_DROP_COUNT are not tested with CTRL.CLEAR in the
+  cycle of their event, because no port shows that cycle.
 - The engine's bound checkers read internal names of its units, so a rename
   there breaks the bench build.
