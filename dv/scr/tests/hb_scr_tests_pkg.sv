@@ -19,6 +19,7 @@ package hb_scr_tests_pkg;
   `include "hb_scr_tests_random.svh"
   `include "hb_scr_tests_model.svh"
   `include "hb_scr_tests_extra.svh"
+  `include "hb_scr_tests_meet.svh"
 
   function automatic hb_scr_test create(string name, hb_scr_env env);
     case (name)
@@ -41,6 +42,10 @@ package hb_scr_tests_pkg;
       "spare_bad_crossing": begin hb_scr_spare_bad_crossing test = new(env); return test; end
       "sw_repair":          begin hb_scr_sw_repair test = new(env); return test; end
       "sw_refused":         begin hb_scr_sw_refused test = new(env); return test; end
+      "clear_event":        begin hb_scr_clear_event test = new(env); return test; end
+      "log_read_event":     begin hb_scr_log_read_event test = new(env); return test; end
+      "sw_no_spare":        begin hb_scr_sw_no_spare test = new(env); return test; end
+      "sw_no_spare_bad":    begin hb_scr_sw_no_spare_bad test = new(env); return test; end
       "init_chain":         begin hb_scr_init_chain test = new(env); return test; end
       "repair_latency":     begin hb_scr_repair_latency test = new(env); return test; end
       "update_window":      begin hb_scr_update_window test = new(env); return test; end
@@ -54,6 +59,31 @@ package hb_scr_tests_pkg;
       "reset_copy":         begin hb_scr_reset_copy test = new(env); return test; end
       "reset_rotation":     begin hb_scr_reset_rotation test = new(env); return test; end
       "reset_window":       begin hb_scr_reset_window test = new(env); return test; end
+      "reset_fix_short": begin
+        hb_scr_reset_fix test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_test_short": begin
+        hb_scr_reset_test_phase test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_copy_short": begin
+        hb_scr_reset_copy test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_rotation_short": begin
+        hb_scr_reset_rotation test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
+      "reset_window_short": begin
+        hb_scr_reset_window test = new(env);
+        test.short_reset = 1;
+        return test;
+      end
       "abort_restore":      begin hb_scr_abort_restore test = new(env); return test; end
       "random":             begin hb_scr_random test = new(env); return test; end
       "traffic":            begin hb_scr_traffic test = new(env); return test; end
