@@ -41,19 +41,24 @@ module hb_scr_csr_checker #(
       ((index >= SCR_REG_BAD_SPARES[11:2]) && (int'(index) < int'(SCR_REG_BAD_SPARES[11:2]) + MEMORIES));
   wire setup_phase = s_apb_psel && !s_apb_penable;
   wire transfer_end = s_apb_psel && s_apb_penable && s_apb_pready;
+
+  // A transfer takes effect at the edge that ends its setup phase, or in the
+  // first cycle after reset for an access phase held across the reset.
+  wire takes_effect = s_apb_psel && (!s_apb_penable || !s_apb_pready);
   wire log_read = !s_apb_pwrite && (index == SCR_REG_LOG_DATA[11:2]);
   wire go_write = s_apb_pwrite && (index == SCR_REG_REPAIR_REQ[11:2]) && s_apb_pwdata[31];
 
   // ------------------------------------------------------------ effects per transfer
   // Every completed read of LOG_DATA pops once, and nothing else pops. A
-  // command bit written to CTRL gives one pulse per transfer.
+  // command bit written to CTRL gives one pulse per transfer. The flags live
+  // from the pulse to the end of its transfer.
   wire ctrl_write = s_apb_pwrite && (index == SCR_REG_CTRL[11:2]);
   logic pops_reg;
   logic inits_reg;
   logic clears_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || setup_phase || transfer_end) begin
+    if (!rst_n || transfer_end) begin
       pops_reg   <= 1'b0;
       inits_reg  <= 1'b0;
       clears_reg <= 1'b0;
@@ -85,12 +90,10 @@ module hb_scr_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) log_pop |-> !pops_reg);
 
   a_pop_in_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      log_pop |-> s_apb_psel && s_apb_penable && log_read);
+  assert property (@(posedge clk) disable iff (!rst_n) log_pop |-> takes_effect && log_read);
 
   a_read_pops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      transfer_end && log_read |-> pops_reg || log_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) transfer_end && log_read |-> pops_reg);
 
   // ------------------------------------------------------------ commands
   a_one_init :
@@ -98,14 +101,14 @@ module hb_scr_csr_checker #(
 
   a_init_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_start |-> s_apb_psel && ctrl_write && s_apb_pwdata[CTRL_INIT_CHAIN]);
+      init_start |-> takes_effect && ctrl_write && s_apb_pwdata[CTRL_INIT_CHAIN]);
 
   a_one_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !clears_reg);
 
   a_clear_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear |-> s_apb_psel && ctrl_write && s_apb_pwdata[CTRL_CLEAR]);
+      clear |-> takes_effect && ctrl_write && s_apb_pwdata[CTRL_CLEAR]);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) sw_valid && !sw_accept |=> sw_valid);
