@@ -1074,7 +1074,7 @@ write to a read-only register is ignored without an error.
    * - ``s_apb_pready``
      - out
      - 1
-     - low during reset, high otherwise
+     - low during reset and in the first cycle after it, high otherwise
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -1509,8 +1509,10 @@ and BAD_SPARES are listed in this table.
      - RO
      - 0
      - 0 none, 1 repaired, 2 no spare, 3 refused, 4 aborted. The other
-       fields give the line of the repair, or for a hard cell without a spare
-       the line of the kind it wanted, with ENTRY 0 when no entry was chosen.
+       fields give the line of the repair. For a hard cell without a spare
+       they give the line of the kind that step 2 or 3 of the last decision
+       fixed or preferred (specification, section 6.2), not the fallback
+       kind, and the row of a crossing cell.
    * - REPAIR_RESULT
      - 7:4
      - MEMORY
@@ -1528,7 +1530,10 @@ and BAD_SPARES are listed in this table.
      - ENTRY
      - RO
      - 0
-     - entry enabled
+     - entry of the last spare chosen, 0 when none was chosen. A repair that
+       ended REPAIRED gives the entry it enabled, and one that ended NO_SPARE
+       after a failed test gives the last spare that failed, whose kind can
+       differ from COLUMN.
    * - REPAIR_RESULT
      - 25:16
      - LINE
@@ -1660,7 +1665,8 @@ is written (``doc/scrub.rst``, sections 4 to 6).
      - NO_SPARE
      - row and column of the cell, or the line of a software request with
        the other field zero
-     - [3] column wanted, [2] crossing cell, [1] software request
+     - [3] column wanted, as REPAIR_RESULT.COLUMN (section 6.3), [2]
+       crossing cell, [1] software request
    * - 5
      - SPARE_BAD
      - the line being repaired
@@ -1746,8 +1752,9 @@ ahead of an engine access to the same memory.
        (``doc/scrub.rst``, section 10.4).
    * - REPAIR_EN cleared during a repair
      - The repair aborts with reason 2, at the end of the capture rotation
-       when it falls during one. From the cycle in which the mirror queue is
-       found drained the repair completes (specification, section 10.1).
+       when it falls during one. It completes instead when REPAIR_EN first
+       reads 0 in or after the cycle in which the mirror queue is found
+       drained (specification, section 10.1).
    * - Engine request while the controller is in reset or reloading
      - waits in PHASE 1 until the controller is ready
    * - W1C clear in the cycle of a new event on the same IRQ_STATUS bit

@@ -376,9 +376,11 @@ two slots, served oldest first.
 A slot offers the write-back of the corrected word from the cycle after the
 result. Once the write-back has been performed it offers a reread of the word,
 and the reread's result classifies the error as this table gives. On an idle
-port a read performed in cycle t has its write-back in t + 7, its reread in
-t + 8 and its log entry at the log in t + 15. A slot is busy from the result
-of its scrub read to the result of its reread.
+port a read performed in cycle t has its write-back in t + 7 and its reread in
+t + 8. The first LOG_COUNT or LOG_DATA read that sees the entry of the reread
+has its setup phase in t + 16, and for an UNCORR entry of the scrub read
+itself in t + 8. A slot is busy from the result of its scrub read to the
+result of its reread.
 
 .. list-table:: Classification by the reread
    :header-rows: 1
@@ -575,10 +577,10 @@ captured segment.
 Spare row e is unused, so its test writes it directly. For every mux select
 s below CM(m) it runs, with spare-row access on the low W(m) bits: write 0,
 read, write all ones, read, write the checkerboard whose bit b is
-(b + s) mod 2, read, write its inverse, read. It then tests the crossing cells
-of spare row e with both access modes and row field e: write 0, read, write
-all ones, read, comparing only the bits of the spare columns in use. Any
-mismatch fails the test.
+(b + s) mod 2, read, write its inverse, read. When a spare column is in use,
+it then tests the crossing cells of spare row e with both access modes and
+row field e: write 0, read, write all ones, read, comparing only the bits of
+the spare columns in use. Any mismatch fails the test.
 
 7.2 Spare column test
 ---------------------
@@ -903,8 +905,9 @@ table gives.
        segment back, ABORT is logged and the request falls, with no update
        (PHASE 8 during the restore and during the rest of the write
        rotation)
-   * - REPAIR_EN cleared in or after the cycle in which the queue is found
-       drained
+   * - REPAIR_EN first reads 0 in or after the cycle in which the queue is
+       found drained, which holds for a CTRL write whose setup phase is the
+       cycle before that one or later
      - no abort, the strobe follows and the repair ends REPAIRED
    * - grant low in any cycle up to and including the strobe cycle
      - everything stops at once with no restore and no update (the strobe is
