@@ -31,6 +31,12 @@ class hb_tan_stress_env;
   longint                ctrl_reset_first[LEAVES][$];
   longint                ctrl_reset_last[LEAVES][$];
 
+  // Every network and controller reset lasts exactly one cycle when set.
+  bit                    one_cycle_resets;
+  int                    one_cycle_count;
+  // cycles in which the reset outputs were checked at the ports
+  longint                reset_cycles_checked;
+
   function new(virtual hb_tan_host_if vhost, virtual hb_tan_leaf_if vleaf[LEAVES], string test,
                int seed);
     this.vhost = vhost;
@@ -76,15 +82,33 @@ class hb_tan_stress_env;
     end
   endtask
 
-  // PREADY stays low from the second edge of a network reset on.
-  task watch_host();
-    int low_edges = 0;
+  // The outputs that the specification gates with a reset hold their reset
+  // values in every cycle of it, the first one included. PREADY also stays
+  // low in the first cycle after a network reset, because it comes from a
+  // flop that the reset cleared.
+  task watch_resets();
+    bit after_reset = 1'b0;
     forever begin
       @(negedge vhost.clk);
-      if (low_edges >= 1 && vhost.rst_n === 1'b0 && vhost.pready !== 1'b0)
-        void'(sb.check(0, $sformatf("PREADY high in reset at cycle %0d", vhost.cycle + 1)));
+      if (vhost.rst_n !== 1'b1 || after_reset) begin
+        string when = vhost.rst_n !== 1'b1 ? "in reset" : "in the first cycle after reset";
+        reset_cycles_checked++;
+        if (vhost.pready !== 1'b0)
+          void'(sb.check(0, $sformatf("PREADY high %s at cycle %0d", when, vhost.cycle + 1)));
+      end
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        if ((vhost.rst_n !== 1'b1 || vleaf[leaf].ctrl_rst_n !== 1'b1) &&
+            (vleaf[leaf].psel !== 1'b0 || vleaf[leaf].penable !== 1'b0))
+          void'(sb.check(0, $sformatf("leaf %0d PSEL %b PENABLE %b in %s reset at cycle %0d", leaf,
+                                      vleaf[leaf].psel, vleaf[leaf].penable,
+                                      vhost.rst_n !== 1'b1 ? "network" : "controller",
+                                      vhost.cycle + 1)));
+        if (vhost.rst_n !== 1'b1 && vleaf[leaf].fuse_wait !== 1'b1)
+          void'(sb.check(0, $sformatf("leaf %0d wait low in reset at cycle %0d", leaf,
+                                      vhost.cycle + 1)));
+      end
       @(posedge vhost.clk);
-      low_edges = vhost.rst_n === 1'b0 ? low_edges + 1 : 0;
+      after_reset = vhost.rst_n === 1'b0;
     end
   endtask
 
@@ -131,7 +155,7 @@ class hb_tan_stress_env;
     join_none
     cycles(2);
     fork
-      watch_host();
+      watch_resets();
     join_none
     cycles(4);
     #1;
@@ -160,6 +184,8 @@ class hb_tan_stress_env;
   // Called one time unit after an edge. Returns one time unit after the
   // last reset edge, so the caller can act in the first cycle after it.
   task network_reset(int length);
+    if (one_cycle_resets) length = 1;
+    if (length == 1) one_cycle_count++;
     vhost.rst_n  = 1'b0;
     net_in_reset = 1'b1;
     // The model resets after the answers sampled at the first reset edge.
@@ -192,6 +218,8 @@ class hb_tan_stress_env;
   endfunction
 
   task ctrl_reset(int leaf, int length);
+    if (one_cycle_resets) length = 1;
+    if (length == 1) one_cycle_count++;
     if (model.trace) $display("env %0d: controller %0d reset for %0d cycles", vhost.cycle + 1,
                               leaf, length);
     ctrl_reset_begin(leaf);
@@ -202,6 +230,14 @@ class hb_tan_stress_env;
   function bit net_reset_between(longint first, longint last);
     foreach (reset_first[k]) if (reset_first[k] <= last && reset_last[k] >= first) return 1;
     return 0;
+  endfunction
+
+  // last reset edge of the latest network reset that meets the span, -1 for none
+  function longint net_reset_end(longint first, longint last);
+    longint found = -1;
+    foreach (reset_first[k])
+      if (reset_first[k] <= last && reset_last[k] >= first) found = reset_last[k];
+    return found;
   endfunction
 
   // The sideband levels pass a register at every hop and restart from their
@@ -248,6 +284,14 @@ class hb_tan_stress_env;
     stop_on_hang(completed, $sformatf("%s completed", what));
     // A reset first sampled at the PREADY edge comes after the access.
     held_reset = net_reset_between(host.setup_cycle, host.ready_cycle - 1);
+
+    // An access held across a network reset has PREADY in the second cycle
+    // after the reset, so the edge L + 2 samples it for a last reset edge L.
+    if (held_reset) begin
+      longint last = net_reset_end(host.setup_cycle, host.ready_cycle - 1);
+      void'(sb.compare(host.ready_cycle, last + 2, $sformatf(
+          "%s held across the reset ending at cycle %0d: PREADY edge", what, last)));
+    end
     model.host_targets(write, address, targets);
 
     // transfers seen at the leaves

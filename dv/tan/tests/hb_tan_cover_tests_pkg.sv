@@ -14,6 +14,9 @@ package hb_tan_cover_tests_pkg;
   import hb_tan_stress_pkg::*;
   import hb_tan_stress_tests_pkg::hb_tan_test_base;
   import hb_tan_stress_tests_pkg::hb_tan_test_reset_access;
+  import hb_tan_stress_tests_pkg::one_cycle_name;
+  import hb_tan_stress_tests_pkg::base_name;
+  import hb_tan_stress_tests_pkg::reset_summary;
 
   `include "hb_tan_test_leaf_reset_states.sv"
   `include "hb_tan_test_held_access.sv"
@@ -38,7 +41,7 @@ package hb_tan_cover_tests_pkg;
   endfunction
 
   function automatic bit owns(string name);
-    return create(name, null) != null;
+    return create(base_name(name), null) != null;
   endfunction
 
   // The same steps as the stress test selector
@@ -52,11 +55,13 @@ package hb_tan_cover_tests_pkg;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     env  = new(vhost, vleaf, name, seed);
-    test = create(name, env);
+    test = create(base_name(name), env);
     env.start();
+    env.one_cycle_resets = one_cycle_name(name);
     test.body();
     env.wait_quiet("end", 100);
     env.check_models("end");
+    reset_summary(env);
     env.sb.report();
     passed = env.sb.passed();
   endtask

@@ -33,6 +33,32 @@ package hb_tan_stress_tests_pkg;
   `include "hb_tan_test_irq_level.sv"
   `include "hb_tan_test_ctrl_reset_held.sv"
 
+  // A run named test_one_cycle is the test with every reset one cycle long.
+  localparam string ONE_CYCLE = "_one_cycle";
+  localparam int    ONE_CYCLE_LENGTH = 10;
+
+  function automatic bit one_cycle_name(string name);
+    int length = name.len();
+    if (length <= ONE_CYCLE_LENGTH) return 0;
+    return name.substr(length - ONE_CYCLE_LENGTH, length - 1) == ONE_CYCLE;
+  endfunction
+
+  function automatic string base_name(string name);
+    if (!one_cycle_name(name)) return name;
+    return name.substr(0, name.len() - ONE_CYCLE_LENGTH - 1);
+  endfunction
+
+  // The one-cycle runs must have made such resets, and every run reports
+  // how many reset cycles the port watcher checked.
+  function automatic void reset_summary(hb_tan_stress_env env);
+    if (env.one_cycle_resets)
+      void'(env.sb.check(env.one_cycle_count > 0, $sformatf("%0d resets of one cycle",
+                                                            env.one_cycle_count)));
+    env.sb.note($sformatf("%0d network resets, %0d resets of one cycle, %0d cycles checked %s",
+                          env.reset_first.size(), env.one_cycle_count, env.reset_cycles_checked,
+                          "at the ports in and after reset"));
+  endfunction
+
   function automatic hb_tan_test_base create(string name, hb_tan_stress_env env);
     case (name)
       "registers": begin
@@ -117,16 +143,18 @@ package hb_tan_stress_tests_pkg;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     env  = new(vhost, vleaf, name, seed);
-    test = create(name, env);
+    test = create(base_name(name), env);
     if (test == null) begin
       $display("FAIL stress/%s seed=%0d: no such test", name, seed);
       passed = 1'b0;
       return;
     end
     env.start();
+    env.one_cycle_resets = one_cycle_name(name);
     test.body();
     env.wait_quiet("end", 100);
     env.check_models("end");
+    reset_summary(env);
     env.sb.note($sformatf("%0d box reads, %0d pulses, %0d cut, %0d requester answers", fuse_box.reads,
                           fuse_box.pulses, fuse_box.cut_accesses, env.requesters[0].answers +
                           env.requesters[1].answers + env.requesters[2].answers +

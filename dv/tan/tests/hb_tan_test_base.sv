@@ -29,6 +29,23 @@ virtual class hb_tan_test_base;
     return env.rng.below(env.win_size[leaf]);
   endfunction
 
+  // A random request from every idle requester, raised now, which after a
+  // reset is its first cycle.
+  task request_all(int inside_percent = 85);
+    for (int leaf = 0; leaf < 4; leaf++) begin
+      automatic int index = leaf;
+      bit           pulse;
+      int           address;
+      int           count;
+      if (!env.requesters[index].claim()) continue;
+      env.random_request(index, inside_percent, pulse, address);
+      count = rng().chance(50) ? rng().range(1, 4) : rng().range(5, 40);
+      fork
+        env.requesters[index].run(pulse, address, count);
+      join_none
+    end
+  endtask
+
   // idle single read of a leaf. Returns the cycles from the request to the
   // box access start and to the sample.
   task idle_read(int leaf, int word, int count, output longint to_start, output int held);

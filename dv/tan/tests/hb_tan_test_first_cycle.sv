@@ -7,10 +7,15 @@ class hb_tan_test_first_cycle extends hb_tan_test_base;
     super.new(env);
   endfunction
 
-  task request_now(int leaf, bit must);
+  // later: cycles the request may wait for the requester to become free
+  task request_now(int leaf, bit must, int later = 0);
     bit pulse;
     int address;
     bit claimed = env.requesters[leaf].claim();
+    while (!claimed && later-- > 0) begin
+      env.next_cycle();
+      claimed = env.requesters[leaf].claim();
+    end
     if (must) void'(env.sb.check(claimed, $sformatf("leaf %0d requests at once", leaf)));
     if (!claimed) return;
     env.random_request(leaf, 80, pulse, address);
@@ -48,7 +53,16 @@ class hb_tan_test_first_cycle extends hb_tan_test_base;
         request_now(leaf, 1);
         env.cycles(rng().range(1, 30));
         #1 env.ctrl_reset(leaf, rng().range(2, 6));
-        request_now(leaf, 1);
+        if (env.one_cycle_resets) begin
+          // A request dropped in a one-cycle reset is low in the first cycle
+          // after it, so the next one rises a cycle later.
+          automatic int index = leaf;
+          fork
+            request_now(index, 1, 1);
+          join_none
+        end else begin
+          request_now(leaf, 1);
+        end
         env.host_access(1'b0, tan_address(leaf, plain_offset()), 0, 0, data, error, 1);
         void'(env.sb.compare(error, 0, "host access in the first cycle after a controller reset"));
         env.wait_quiet($sformatf("controller %0d reset", leaf), 60);

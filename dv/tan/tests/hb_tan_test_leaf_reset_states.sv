@@ -7,9 +7,12 @@ class hb_tan_test_leaf_reset_states extends hb_tan_test_base;
     super.new(env);
   endfunction
 
+  // The one-cycle runs also raise a request from every idle leaf in the
+  // first cycle after the reset.
   task apply_reset(int leaf, bit network);
     if (network) env.network_reset(rng().range(1, 3));
     else env.ctrl_reset(leaf, rng().range(1, 3));
+    if (env.one_cycle_resets) request_all();
   endtask
 
   // Reset edges start at delay cycles after the setup edge of a unicast

@@ -22,14 +22,15 @@ class hb_tan_test_reset_access extends hb_tan_test_base;
       begin
         repeat (delay + 1) env.next_cycle();
         env.network_reset(length);
+        if (env.one_cycle_resets) request_all();
       end
     join
     held = env.net_reset_between(env.host.setup_cycle, env.host.ready_cycle - 1);
     if (held) begin
       longint last = env.reset_last[env.reset_last.size()-1];
       void'(env.sb.check(error, $sformatf("%s: PSLVERR", what)));
-      void'(env.sb.check(env.host.ready_cycle <= last + 2, $sformatf(
-          "%s: PREADY at cycle %0d, reset ended at %0d", what, env.host.ready_cycle, last)));
+      void'(env.sb.compare(env.host.ready_cycle, last + 2, $sformatf(
+          "%s: PREADY edge, reset ended at %0d", what, last)));
     end
 
     // nothing is resent
@@ -42,6 +43,7 @@ class hb_tan_test_reset_access extends hb_tan_test_base;
     // the network works again
     #1 env.host_access(1'b0, tan_address(rng().below(4), plain_offset()), 0, 0, data, error, 1);
     void'(env.sb.compare(error, 0, $sformatf("%s: next read", what)));
+    if (env.one_cycle_resets) env.wait_quiet(what, 60);
   endtask
 
   task body();
@@ -70,10 +72,12 @@ class hb_tan_test_reset_access extends hb_tan_test_base;
     repeat (8) begin
       env.next_cycle();
       env.network_reset(rng().range(1, 4));
+      if (env.one_cycle_resets) request_all();
       env.host_access(rng().chance(50), tan_address(rng().below(4), plain_offset()), rng().next(),
                       4'hF, data, error, 1);
       void'(env.sb.compare(error, 0, "access in the first cycle after reset"));
     end
+    if (env.one_cycle_resets) env.wait_quiet("idle port resets", 60);
     env.check_root("after the resets");
   endtask
 endclass
