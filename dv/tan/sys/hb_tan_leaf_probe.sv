@@ -47,8 +47,10 @@ module hb_tan_leaf_probe #(
       quiet_before <= 1'b1;
     end else if (!rst_n) begin
       // A request held through a network reset is issued again by the leaf
-      // and stays the same request for the model.
+      // and stays the same request for the model. Its wait starts again in
+      // the first cycle after the reset, where the new access begins.
       quiet_before <= !request;
+      if (owed) started <= now + 1;
     end else begin
       if (!owed && request && quiet_before) begin
         events.push_back('{EVENT_REQUEST, LEAF, fuse_prog === 1'b1,

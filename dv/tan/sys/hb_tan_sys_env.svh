@@ -94,6 +94,20 @@ class hb_tan_sys_env;
                      "%s: fuse requests opened with wait low or dropped without a reset", when)));
   endfunction
 
+  // PREADY is low in every cycle of a network reset and in the first cycle
+  // after it.
+  task watch_pready();
+    bit after_reset = 1'b0;
+    forever begin
+      @(negedge vif.clk);
+      if ((vif.rst_n !== 1'b1 || after_reset) && vif.pready !== 1'b0)
+        void'(sb.check(0, $sformatf("PREADY high %s at cycle %0d", vif.rst_n !== 1'b1 ?
+                                    "in reset" : "in the first cycle after reset", now() + 1)));
+      @(posedge vif.clk);
+      after_reset = vif.rst_n === 1'b0;
+    end
+  endtask
+
   // ---------------------------------------------------------------- helpers
   task cycles(int count);
     repeat (count) @(posedge vif.clk);
@@ -150,18 +164,22 @@ class hb_tan_sys_env;
     void'(sb.compare(error, refuse, $sformatf("PSLVERR of write to %0d:0x%03h", target, offset)));
   endtask
 
-  task read_reg(int target, bit [11:0] offset, output bit [31:0] data, input bit refuse = 0);
+  // With now set the setup phase goes on the bus at once, for example in
+  // the first cycle after a reset.
+  task read_reg(int target, bit [11:0] offset, output bit [31:0] data, input bit refuse = 0,
+                input bit now = 0);
     bit error;
     bit completed;
-    host.transfer(1'b0, tan_address(target, offset), 32'h0, 4'h0, data, error, completed);
+    host.transfer(1'b0, tan_address(target, offset), 32'h0, 4'h0, data, error, completed, now);
     note_access();
     stop_on_hang(completed, $sformatf("read of %0d:0x%03h completed", target, offset));
     void'(sb.compare(error, refuse, $sformatf("PSLVERR of read of %0d:0x%03h", target, offset)));
   endtask
 
-  task expect_reg(int target, bit [11:0] offset, bit [31:0] value, bit [31:0] mask = '1);
+  task expect_reg(int target, bit [11:0] offset, bit [31:0] value, bit [31:0] mask = '1,
+                  bit now = 0);
     bit [31:0] data;
-    read_reg(target, offset, data);
+    read_reg(target, offset, data, 0, now);
     void'(sb.compare(data & mask, value & mask, $sformatf("register %0d:0x%03h", target, offset)));
   endtask
 

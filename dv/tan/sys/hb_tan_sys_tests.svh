@@ -12,6 +12,8 @@ localparam bit [31:0] IRQ_SUMMARY_LEAF = 32'h2;
 
 virtual class hb_tan_sys_test;
   hb_tan_sys_env env;
+  // length of the common reset before a reload
+  int            reload_reset = 8;
 
   function new(hb_tan_sys_env env);
     this.env = env;
@@ -65,7 +67,7 @@ virtual class hb_tan_sys_test;
   task reload_all(string what);
     bit saved[4][4][];
     for (int k = 0; k < 4; k++) env.units[k].save_chains(saved[k]);
-    env.common_reset();
+    env.common_reset(reload_reset);
     env.wait_reload(4'hF);
     for (int k = 0; k < 4; k++) env.units[k].check_reload(saved[k], what);
   endtask
@@ -203,9 +205,20 @@ endclass
 // A network reset while the controllers program. Cut pulses are issued again
 // in full at the reset timing, so every block verifies, commits and reloads.
 class hb_tan_test_net_reset_prog extends hb_tan_sys_test;
+  bit one_cycle;
+
   function new(hb_tan_sys_env env);
     super.new(env);
   endfunction
+
+  // Called in the first cycle after a network reset. The root has its reset
+  // timing again, and a controller is read normally while its session runs.
+  task first_cycle_reads();
+    bit [31:0] status;
+    env.expect_reg(TAN_ID_ROOT, TAN_REG_FUSE_TIMING, {16'(env.box_pulse), 11'd0, 5'(env.box_read)},
+                   '1, 1'b1);
+    env.read_reg(env.rng.below(4), REG_STATUS, status);
+  endtask
 
   task body();
     bit [31:0] status[4];
@@ -215,6 +228,7 @@ class hb_tan_test_net_reset_prog extends hb_tan_sys_test;
     int        waited = 0;
     int        pulses;
 
+    if (one_cycle) length = 1;
     env.options = 3'(env.rng.below(8));
     bring_up();
     place_faults(3);
@@ -244,6 +258,19 @@ class hb_tan_test_net_reset_prog extends hb_tan_sys_test;
                           length, pulses, skew, "into a pulse"));
     env.network_reset(length);
 
+    // More one-cycle resets at random points of the programming, each with
+    // accesses from the first cycle after it
+    if (one_cycle) begin
+      first_cycle_reads();
+      for (int extra = 0; extra < 3; extra++) begin
+        int delay = env.rng.range(1, 400);
+        env.cycles(delay);
+        env.sb.note($sformatf("one-cycle network reset %0d cycles later", delay));
+        env.network_reset(1);
+        first_cycle_reads();
+      end
+    end
+
     env.wait_sessions(4'hF, status);
     for (int k = 0; k < 4; k++) env.units[k].check_session(4'hF, status[k]);
     expect_repairable("session cut by a network reset");
@@ -265,6 +292,8 @@ endclass
 // reload takes only the committed blocks of its window, and a later session
 // programs the lost entries again.
 class hb_tan_test_ctrl_reset_prog extends hb_tan_sys_test;
+  bit one_cycle;
+
   function new(hb_tan_sys_env env);
     super.new(env);
   endfunction
@@ -292,7 +321,13 @@ class hb_tan_test_ctrl_reset_prog extends hb_tan_sys_test;
     env.cycles(skew);
     env.sb.note($sformatf("leaf %0d reset after %0d pulse requests and %0d cycles", victim,
                           hb_tan_probe_pkg::pulses[victim], skew));
-    env.controller_reset(victim);
+    if (one_cycle) begin
+      // Every STATUS field is at its reset value while the reload runs.
+      env.controller_reset(victim, 1);
+      env.expect_reg(victim, REG_STATUS, 32'h0, '1, 1'b1);
+    end else begin
+      env.controller_reset(victim);
+    end
     env.wait_reload(4'(1 << victim), 1'b0);
     env.units[victim].decode(image);
     env.units[victim].check_reload(image, "reload in the middle of programming");
@@ -315,6 +350,24 @@ class hb_tan_test_ctrl_reset_prog extends hb_tan_sys_test;
     env.run_sessions(4'hF, 4'hF, 1'b0);
     expect_all(4'hF, RES_PASS, "rerun after reload");
   endtask
+endclass
+
+// The same with every reset after the bring-up, the common ones before the
+// reloads included, of exactly one cycle
+class hb_tan_test_net_reset_prog_one_cycle extends hb_tan_test_net_reset_prog;
+  function new(hb_tan_sys_env env);
+    super.new(env);
+    one_cycle    = 1'b1;
+    reload_reset = 1;
+  endfunction
+endclass
+
+class hb_tan_test_ctrl_reset_prog_one_cycle extends hb_tan_test_ctrl_reset_prog;
+  function new(hb_tan_sys_env env);
+    super.new(env);
+    one_cycle    = 1'b1;
+    reload_reset = 1;
+  endfunction
 endclass
 
 // ------------------------------------------------------------------------
@@ -544,6 +597,14 @@ function automatic hb_tan_sys_test create(string name, hb_tan_sys_env env);
       hb_tan_test_ctrl_reset_prog test = new(env);
       return test;
     end
+    "net_reset_prog_one_cycle": begin
+      hb_tan_test_net_reset_prog_one_cycle test = new(env);
+      return test;
+    end
+    "ctrl_reset_prog_one_cycle": begin
+      hb_tan_test_ctrl_reset_prog_one_cycle test = new(env);
+      return test;
+    end
     "ready_irq": begin
       hb_tan_test_ready_irq test = new(env);
       return test;
@@ -569,6 +630,7 @@ task automatic run(virtual hb_tan_host_if vif, virtual hb_tan_sys_if cif, output
   env.host.idle();
   fork
     env.monitor();
+    env.watch_pready();
   join_none
   if (test == null) begin
     $display("FAIL tan_test/%s seed=%0d: no such test", name, seed);

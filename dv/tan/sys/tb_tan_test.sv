@@ -197,6 +197,15 @@ module tb_tan_test;
     box_prog_addr_before <= m_fuse_prog_addr;
   end
 
+  // The box strobes are gated with the network reset, so they are low in its
+  // first cycle already. The box model allows a strobe at the first reset
+  // edge, which is why this bench checks the gating on its own.
+  always @(negedge clk)
+    if (rst_n === 1'b0 && (m_fuse_read !== 1'b0 || m_fuse_prog !== 1'b0))
+      hb_tan_tb_pkg::fuse_box.errors.push_back($sformatf(
+          "strobes read %b program %b in reset at cycle %0d", m_fuse_read, m_fuse_prog,
+          cycle + 1));
+
   // --------------------------------------------------------------- test run
   initial begin
     static longint limit = 20000000;
