@@ -24,6 +24,8 @@ module hb_tan_leaf_probe #(
   bit     owed;
   longint started;
   bit     ready_before;
+  bit     abandoned;  // a request was dropped since the last one opened
+  bit     deferred;   // the open request may wait for the answer of a dropped one
 
   // A request opens after a cycle with both requests low and is answered in
   // the first cycle with wait low. The controller drops a request before its
@@ -42,22 +44,41 @@ module hb_tan_leaf_probe #(
     end
 
     if (!ctrl_rst_n) begin
-      if (owed) events.push_back('{EVENT_ABANDON, LEAF, 1'b0, 0, 32'h0, now});
+      if (owed) begin
+        events.push_back('{EVENT_ABANDON, LEAF, 1'b0, 0, 32'h0, now});
+        abandoned <= 1'b1;
+      end
       owed         <= 1'b0;
       quiet_before <= 1'b1;
     end else if (!rst_n) begin
       // A request held through a network reset is issued again by the leaf
       // and stays the same request for the model. Its wait starts again in
-      // the first cycle after the reset, where the new access begins.
+      // the first cycle after the reset, where the new access begins. A
+      // request that rises in the reset is sent after it, so it opens here
+      // with no request cycle, which keeps it out of the box wait bound.
+      if (!owed && request && quiet_before) begin
+        events.push_back('{EVENT_REQUEST, LEAF, fuse_prog === 1'b1,
+                           fuse_prog === 1'b1 ? int'(fuse_prog_addr) : int'(fuse_addr), 32'h0,
+                           -1});
+        owed      <= 1'b1;
+        deferred  <= abandoned;
+        abandoned <= 1'b0;
+        if (!clear_request) begin
+          if (fuse_prog === 1'b1) pulses[LEAF] <= pulses[LEAF] + 1;
+          else reads[LEAF] <= reads[LEAF] + 1;
+        end
+      end
+      if (owed || request) started <= now + 1;
       quiet_before <= !request;
-      if (owed) started <= now + 1;
     end else begin
       if (!owed && request && quiet_before) begin
         events.push_back('{EVENT_REQUEST, LEAF, fuse_prog === 1'b1,
                            fuse_prog === 1'b1 ? int'(fuse_prog_addr) : int'(fuse_addr), 32'h0,
                            now});
-        owed    <= 1'b1;
-        started <= now;
+        owed      <= 1'b1;
+        started   <= now;
+        deferred  <= abandoned;
+        abandoned <= 1'b0;
         if (fuse_wait !== 1'b1) anomalies <= anomalies + 1;
         if (!clear_request) begin
           if (fuse_prog === 1'b1) pulses[LEAF] <= pulses[LEAF] + 1;
@@ -68,6 +89,7 @@ module hb_tan_leaf_probe #(
         events.push_back('{EVENT_ABANDON, LEAF, 1'b0, 0, 32'h0, now});
         anomalies <= anomalies + 1;
         owed      <= 1'b0;
+        abandoned <= 1'b1;
       end
       if (owed && request && fuse_wait === 1'b0) begin
         events.push_back('{EVENT_ANSWER, LEAF, fuse_prog === 1'b1, 0, fuse_rdata, now});
@@ -75,7 +97,10 @@ module hb_tan_leaf_probe #(
         if (!clear_request) begin
           waits[LEAF]      <= waits[LEAF] + 1;
           wait_total[LEAF] <= wait_total[LEAF] + (now - started);
-          if (now - started > wait_worst[LEAF]) wait_worst[LEAF] <= now - started;
+          // The leaf holds the first request after a controller reset until
+          // the answer of the dropped one has arrived, which the ports do not
+          // show, so that wait is left out of the worst case.
+          if (!deferred && now - started > wait_worst[LEAF]) wait_worst[LEAF] <= now - started;
           // A read held R > 16 cycles lengthens the reload by at most R - 14.
           if (fuse_prog !== 1'b1 && now - started + 1 > 16)
             excess[LEAF] <= excess[LEAF] + (now - started + 1 - 14);

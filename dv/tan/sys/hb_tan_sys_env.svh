@@ -43,6 +43,7 @@ class hb_tan_sys_env;
     void'($value$plusargs("MAX_MESSAGES=%d", sb.max_messages));
     rng       = new(64'(seed) * 64'd7919 + 64'd5);
     ref_model = new(4, box_bits, box_read, box_pulse);
+    ref_model.trace = $test$plusargs("TAN_MODEL_TRACE");
     for (int k = 0; k < 4; k++) begin
       ref_model.set_window(k, window_base[k], window_size[k]);
       units[k] = new(this, k, window_base[k], window_size[k]);
@@ -202,12 +203,14 @@ class hb_tan_sys_env;
   endfunction
 
   // W of every answered request, one cycle at the leaf taken off the span
-  // from its request to its box access, against the bound
+  // from its request to its box access, against the bound. A request made
+  // while the answer of one dropped in a controller reset was still owed is
+  // left out, because its first flit waits for that answer at the leaf.
   function void check_wait_bounds(string when);
     foreach (ref_model.answered[k]) begin
       hb_tan_ref_request request = ref_model.answered[k];
       longint            wait_cycles;
-      if (request.request_cycle < 0 || request.start_cycle < 0) continue;
+      if (request.request_cycle < 0 || request.start_cycle < 0 || request.deferred) continue;
       wait_cycles = request.start_cycle - request.request_cycle - 1;
       if (wait_cycles > box_wait_worst[request.leaf]) box_wait_worst[request.leaf] = wait_cycles;
       void'(sb.check(wait_cycles <= wait_bound(request.leaf), $sformatf(
