@@ -43,6 +43,7 @@ class hb_tan_sys_env;
     void'($value$plusargs("MAX_MESSAGES=%d", sb.max_messages));
     rng       = new(64'(seed) * 64'd7919 + 64'd5);
     ref_model = new(4, box_bits, box_read, box_pulse);
+    ref_model.trace = $test$plusargs("TAN_MODEL_TRACE");
     for (int k = 0; k < 4; k++) begin
       ref_model.set_window(k, window_base[k], window_size[k]);
       units[k] = new(this, k, window_base[k], window_size[k]);
@@ -93,6 +94,20 @@ class hb_tan_sys_env;
     void'(sb.compare(hb_tan_probe_pkg::anomalies, 0, $sformatf(
                      "%s: fuse requests opened with wait low or dropped without a reset", when)));
   endfunction
+
+  // PREADY is low in every cycle of a network reset and in the first cycle
+  // after it.
+  task watch_pready();
+    bit after_reset = 1'b0;
+    forever begin
+      @(negedge vif.clk);
+      if ((vif.rst_n !== 1'b1 || after_reset) && vif.pready !== 1'b0)
+        void'(sb.check(0, $sformatf("PREADY high %s at cycle %0d", vif.rst_n !== 1'b1 ?
+                                    "in reset" : "in the first cycle after reset", now() + 1)));
+      @(posedge vif.clk);
+      after_reset = vif.rst_n === 1'b0;
+    end
+  endtask
 
   // ---------------------------------------------------------------- helpers
   task cycles(int count);
@@ -150,18 +165,22 @@ class hb_tan_sys_env;
     void'(sb.compare(error, refuse, $sformatf("PSLVERR of write to %0d:0x%03h", target, offset)));
   endtask
 
-  task read_reg(int target, bit [11:0] offset, output bit [31:0] data, input bit refuse = 0);
+  // With now set the setup phase goes on the bus at once, for example in
+  // the first cycle after a reset.
+  task read_reg(int target, bit [11:0] offset, output bit [31:0] data, input bit refuse = 0,
+                input bit now = 0);
     bit error;
     bit completed;
-    host.transfer(1'b0, tan_address(target, offset), 32'h0, 4'h0, data, error, completed);
+    host.transfer(1'b0, tan_address(target, offset), 32'h0, 4'h0, data, error, completed, now);
     note_access();
     stop_on_hang(completed, $sformatf("read of %0d:0x%03h completed", target, offset));
     void'(sb.compare(error, refuse, $sformatf("PSLVERR of read of %0d:0x%03h", target, offset)));
   endtask
 
-  task expect_reg(int target, bit [11:0] offset, bit [31:0] value, bit [31:0] mask = '1);
+  task expect_reg(int target, bit [11:0] offset, bit [31:0] value, bit [31:0] mask = '1,
+                  bit now = 0);
     bit [31:0] data;
-    read_reg(target, offset, data);
+    read_reg(target, offset, data, 0, now);
     void'(sb.compare(data & mask, value & mask, $sformatf("register %0d:0x%03h", target, offset)));
   endtask
 
@@ -184,12 +203,14 @@ class hb_tan_sys_env;
   endfunction
 
   // W of every answered request, one cycle at the leaf taken off the span
-  // from its request to its box access, against the bound
+  // from its request to its box access, against the bound. A request made
+  // while the answer of one dropped in a controller reset was still owed is
+  // left out, because its first flit waits for that answer at the leaf.
   function void check_wait_bounds(string when);
     foreach (ref_model.answered[k]) begin
       hb_tan_ref_request request = ref_model.answered[k];
       longint            wait_cycles;
-      if (request.request_cycle < 0 || request.start_cycle < 0) continue;
+      if (request.request_cycle < 0 || request.start_cycle < 0 || request.deferred) continue;
       wait_cycles = request.start_cycle - request.request_cycle - 1;
       if (wait_cycles > box_wait_worst[request.leaf]) box_wait_worst[request.leaf] = wait_cycles;
       void'(sb.check(wait_cycles <= wait_bound(request.leaf), $sformatf(
