@@ -452,12 +452,20 @@ repairs that end REPAIRED. CANCEL counts the cancels of section 4.5, FIX_DROP
 the corrected words dropped with both slots busy, EVENT_DROP and LOG_DROP the
 dropped events and entries, and PASS the completed passes of the walk.
 
+A finding is counted at the clock edge at which its entry is written to the
+log or dropped, so a kept entry and its count change LOG_COUNT and the
+counter at the same edge. REPAIR and LOG_DROP count at that edge as well.
+EVENT_DROP counts at the edge that ends the cycle after the one in which the
+dropped event is on ``s_event_valid``.
+
 5.3 Interrupt
 -------------
 
 ``irq`` is high while any IRQ_STATUS bit is set with its IRQ_ENABLE bit. The
 status bits and their events are listed in the interface document, section
-6.3, and a bit is cleared by writing 1.
+6.3, and a bit is cleared by writing 1. PASS is set at the edge at which
+PASS_COUNT counts the pass. The other bits are set one edge after the log
+entry or the count that raises them.
 
 6. Allocation
 =============
