@@ -199,6 +199,87 @@ package hb_ref_pkg;
   endclass
 
   // ===========================================================================
+  // March program
+  // ===========================================================================
+  class hb_ref_program;
+    int elements;
+    bit down  [HB_MCODE_WORDS];
+    int count [HB_MCODE_WORDS];
+    bit write [HB_MCODE_WORDS][6];
+    bit invert[HB_MCODE_WORDS][6];
+    int reads;
+    int writes;
+
+    // March C-, the program after reset
+    function new();
+      bit [31:0] words[HB_MCODE_WORDS] = '{32'h0012, 32'h00C4, 32'h0064, 32'h00C5, 32'h0065,
+                                            32'h0002, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+      decode(words);
+    endfunction
+
+    // The first element with count 0 ends the program, and the words after
+    // it are never read. Count 7 runs six operations.
+    function void decode(bit [31:0] words[HB_MCODE_WORDS]);
+      elements = 0;
+      reads    = 0;
+      writes   = 0;
+      foreach (words[e]) begin
+        int operations = int'(words[e][MC_COUNT_LSB+:3]);
+        if (operations == 0) break;
+        if (operations == 7) operations = 6;
+        down[e]  = words[e][MC_DOWN];
+        count[e] = operations;
+        for (int k = 0; k < 6; k++) begin
+          write[e][k]  = k < operations && words[e][MC_OPS_LSB+2*k];
+          invert[e][k] = k < operations && words[e][MC_OPS_LSB+2*k+1];
+          if (k < operations && write[e][k]) writes++;
+          else if (k < operations) reads++;
+        end
+        elements++;
+      end
+    endfunction
+
+    function bit empty();
+      return elements == 0;
+    endfunction
+
+    // Addresses of one phase of memory m, zero for a skipped phase
+    function int phase_addresses(hb_ref_cfg cfg, int m, int phase);
+      case (phase)
+        PHASE_SPARE_ROW: return cfg.sr_m[m] * cfg.cm[m];
+        PHASE_SPARE_COL: return cfg.sc_m[m] > 0 ? cfg.rows[m] + cfg.sr_m[m] : 0;
+        default:         return cfg.rows[m] * cfg.cm[m];
+      endcase
+    endfunction
+
+    // Addresses that every element visits in one session of memory m. A
+    // test-only session runs the array phase alone.
+    function int session_addresses(hb_ref_cfg cfg, int m, bit test_only);
+      int total = phase_addresses(cfg, m, PHASE_ARRAY);
+      if (!test_only) begin
+        total += phase_addresses(cfg, m, PHASE_SPARE_ROW);
+        total += phase_addresses(cfg, m, PHASE_SPARE_COL);
+      end
+      return total;
+    endfunction
+
+    function longint session_operations(hb_ref_cfg cfg, int m, bit test_only);
+      return longint'(reads + writes) * session_addresses(cfg, m, test_only);
+    endfunction
+
+    function string to_string();
+      string text = "";
+      for (int e = 0; e < elements; e++) begin
+        text = {text, e > 0 ? "; " : "", down[e] ? "down(" : "up("};
+        for (int k = 0; k < count[e]; k++)
+          text = {text, k > 0 ? "," : "", write[e][k] ? "w" : "r", invert[e][k] ? "1" : "0"};
+        text = {text, ")"};
+      end
+      return {"{", text, "}"};
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Spare test log
   // ===========================================================================
   class hb_ref_spare_log;

@@ -910,6 +910,86 @@ module ref_selftest;
   endtask
 
   // =========================================================================
+  // March program decoding and sessions without operations
+  // =========================================================================
+  task automatic directed_program();
+    hb_ref_program march = new();
+    hb_ref_cfg     cfg = hb_ref_cfg::large_build();
+    hb_ref_cfg     small_cfg = hb_ref_cfg::small_build();
+    hb_ref_memory  mem;
+    hb_ref_check   chk;
+    bit [31:0]     words[HB_MCODE_WORDS];
+
+    // March C- after reset
+    check(march.elements == 6 && march.reads == 5 && march.writes == 5, $sformatf(
+          "March C-: %0d elements, %0d reads, %0d writes", march.elements, march.reads,
+          march.writes));
+    check_text(march.to_string(),
+               "{up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)}",
+               "March C- elements");
+    check(march.session_addresses(cfg, 12, 1'b0) == 207, "memory 12 addresses of a session");
+    check(march.session_addresses(cfg, 12, 1'b1) == 128, "memory 12 addresses in test-only mode");
+    check(march.session_addresses(cfg, 3, 1'b0) == 2048 + 1024, "memory 3 without spare rows");
+    check(march.session_addresses(small_cfg, 3, 1'b0) == 1024 + 64, "small build memory 3");
+    check(march.session_operations(cfg, 12, 1'b0) == 2070, "memory 12 operations");
+
+    // An ending element first: the program is empty whatever follows it.
+    words = '{32'h0000_FFF1, 32'h00C4, 32'h0064, 32'h00C5, 32'h0065, 32'h0002, 0, 0, 0, 0, 0,
+              0, 0, 0, 0, 0};
+    march.decode(words);
+    check(march.empty() && march.reads == 0 && march.writes == 0, "empty program");
+    check_text(march.to_string(), "{}", "empty program elements");
+    for (int m = 0; m < cfg.memories; m++) begin
+      check(march.session_operations(cfg, m, 1'b0) == 0, $sformatf("memory %0d operations", m));
+      check(march.session_operations(cfg, m, 1'b1) == 0,
+            $sformatf("memory %0d operations in test-only mode", m));
+    end
+
+    // count 7 runs six operations, and noise after the ending element is not read
+    words = '{32'h0000_001E, 32'h0000_A5AF, 32'h0000_0000, 32'h0000_FFFE, 0, 0, 0, 0, 0, 0, 0,
+              0, 0, 0, 0, 0};
+    march.decode(words);
+    check(march.elements == 2 && march.count[1] == 6, "count 7 taken as 6");
+    check_text(march.to_string(), "{up(w0,r0,r0,r0,r0,r0); down(r1,r1,w0,w0,r1,r1)}",
+               "count 7 and noise elements");
+
+    // A memory without a single operation: the spare log stays clear, the
+    // seeding takes the captured entries alone and the analysis adds nothing.
+    cfg = custom_cfg(3, 3, 6, 6);
+    mem = new(cfg, 0);
+    begin
+      bit row_en  [] = '{1'b1, 1'b0, 1'b1};
+      int row_addr[] = '{20, 0, 7};
+      bit col_en  [] = '{1'b0, 1'b1, 1'b0};
+      int col_addr[] = '{0, 30, 0};
+      mem.begin_memory(row_en, row_addr, col_en, col_addr);
+    end
+    mem.finish();
+    check_text(mem.fc.to_string(), "FR(20) | FR(7) | FC(30) | - | - | -", "seeding alone");
+    check_text(mem.result_text(), "PASS", "fused entries, no operation");
+    check_text(mem.segment_text(), "rows 20 - 7 cols - 30 -", "segment kept");
+    check(mem.rows_enabled == 2 && mem.cols_enabled == 1 && mem.failing_words == 0,
+          "enabled counts kept");
+    chk = new();
+    chk.check_memory(mem);
+    check(chk.failures() == 0, "no-operation case sound");
+
+    // A spare in use is never read, so it cannot fail its test.
+    cfg = hb_ref_cfg::formal_build();
+    mem = new(cfg, 1);
+    begin
+      bit row_en  [] = '{1'b0, 1'b1};
+      int row_addr[] = '{0, 5};
+      bit no_en   [];
+      int no_addr [];
+      mem.begin_memory(row_en, row_addr, no_en, no_addr);
+    end
+    mem.finish();
+    check_text(mem.result_text(), "PASS", "spare in use, no operation");
+    check_text(mem.segment_text(), "rows - 5 cols - -", "spare in use segment");
+  endtask
+
+  // =========================================================================
   // Solver against brute force
   // =========================================================================
   function automatic int brute_force(hb_ref_bnb bnb);
@@ -1250,6 +1330,7 @@ module ref_selftest;
     directed_shared();
     directed_seeding();
     directed_memory();
+    directed_program();
     $display("directed: %0d checks, %0d failures", checks, failures);
 
     solver_cases(solver_count);
