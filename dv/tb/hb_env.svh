@@ -19,6 +19,10 @@ class hb_env;
   // Reads and writes per address of the march program, March C- after reset
   int              march_reads = 5;
   int              march_writes = 5;
+
+  // LATENCY read before the session, which a program without operations
+  // must leave unchanged
+  longint          latency_before = -1;
   int              free_header;
 
   // per memory, per entry: row entries then column entries
@@ -289,8 +293,9 @@ class hb_env;
     int        slots = build.spare_rows + build.spare_cols;
     bound = choose(slots, build.spare_rows) + 32;
 
-    if (state == RES_PASS || state == RES_REPAIRED ||
-        (state == RES_UNREPAIRABLE && reason == WHY_NO_SOLUTION)) begin
+    if (march_reads + march_writes == 0) check_latency_kept();
+    else if (state == RES_PASS || state == RES_REPAIRED ||
+             (state == RES_UNREPAIRABLE && reason == WHY_NO_SOLUTION)) begin
       read_reg(REG_LATENCY, value);
       void'(sb.check(value <= bound && value > 0, $sformatf(
                      "LATENCY %0d within %0d cycles", value, bound)));
@@ -302,6 +307,14 @@ class hb_env;
     read_reg(REG_STALLS, value);
     if (widest <= 2) void'(sb.compare(value, 0, "STALLS with at most two failing bits a word"));
     else sb.note($sformatf("%0d stall cycles, widest failing word %0d bits", value, widest));
+  endtask
+
+  // The analysis of a memory without array operations is not timed.
+  task check_latency_kept();
+    bit [31:0] value;
+    read_reg(REG_LATENCY, value);
+    void'(sb.check(latency_before >= 0, "LATENCY read before the session"));
+    void'(sb.compare(value, latency_before, "LATENCY kept by a session without array operations"));
   endtask
 
   function int choose(int n, int k);

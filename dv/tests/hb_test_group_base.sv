@@ -164,7 +164,8 @@ virtual class hb_test_group_base extends hb_test_base;
       env.check_distinct(k);
     end
 
-    if (analyzed) begin
+    if (env.march_reads + env.march_writes == 0) env.check_latency_kept();
+    else if (analyzed) begin
       env.read_reg(REG_LATENCY, value);
       void'(env.sb.check(value > 0 && value <= bound, $sformatf(
                          "LATENCY %0d within %0d cycles", value, bound)));
@@ -192,13 +193,16 @@ virtual class hb_test_group_base extends hb_test_base;
       if (entry_enabled(after, m, e) && !fused_before[m][e]) unfused++;
     void'(env.sb.compare(result[19:16], unfused, $sformatf("RESULT[%0d].UNFUSED", m)));
 
-    // March C- reads and writes every address five times in each phase.
+    // The program (March C- unless loaded) runs over every address of each
+    // phase.
     if (state[m] == RES_PASS || state[m] == RES_REPAIRED) begin
       int addresses = env.build.rows[m] * env.build.cm[m];
       if (env.build.sr_m[m] > 0) addresses += env.build.sr_m[m] * env.build.cm[m];
       if (env.build.sc_m[m] > 0) addresses += env.build.rows[m] + env.build.sr_m[m];
-      void'(env.sb.compare(srams[m].reads, 5 * addresses, $sformatf("reads of memory %0d", m)));
-      void'(env.sb.compare(srams[m].writes, 5 * addresses, $sformatf("writes of memory %0d", m)));
+      void'(env.sb.compare(srams[m].reads, env.march_reads * addresses,
+                           $sformatf("reads of memory %0d", m)));
+      void'(env.sb.compare(srams[m].writes, env.march_writes * addresses,
+                           $sformatf("writes of memory %0d", m)));
     end
   endtask
 

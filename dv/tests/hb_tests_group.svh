@@ -16,9 +16,14 @@
 `include "hb_test_fuse_abort_scan.sv"
 `include "hb_test_reload_cycles.sv"
 `include "hb_test_fault_models.sv"
+`include "hb_test_empty_program.sv"
 
 function automatic hb_test_base create_group(string name, hb_env env);
   case (name)
+    "empty_program": begin
+      hb_test_empty_program test = new(env);
+      return test;
+    end
     "group_all": begin
       hb_test_group_all test = new(env);
       return test;
