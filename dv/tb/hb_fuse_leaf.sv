@@ -46,6 +46,7 @@ module hb_fuse_leaf
   int              state;
   longint          cycle;
   bit              seen_reset;
+  bit              reset_taken;
   bit              previous_reset;
   bit              previous_low;
   bit   [31:0]     timing;
@@ -131,20 +132,27 @@ module hb_fuse_leaf
   endfunction
 
   // ------------------------------------------------------------ leaf model
+  // The controller takes its reset at the rising edge. A power-up reset of
+  // one cycle is over before the first falling edge, so there the edge that
+  // took it stands for the reset.
+  always @(posedge clk) reset_taken <= !rst_n;
+
   // Requests change after the rising edge and the controller samples at the
   // next one, so the leaf looks and answers at the falling edge.
   always @(negedge clk) begin
     bit request;
+    bit in_reset;
     cycle++;
     model.cycle = cycle;
-    request = read || program_pulse;
+    request  = read || program_pulse;
+    in_reset = !rst_n || (!seen_reset && reset_taken);
 
-    if (!seen_reset || !rst_n) begin
+    if (!seen_reset || in_reset) begin
       if (seen_reset && previous_reset && request)
         model.errors.push_back("fuse access during reset");
-      if (!rst_n) seen_reset = 1'b1;
-      if (!rst_n) model.latency.late_since_reset = 0;
-      if (!rst_n) model.latency.reload_excess = 0;
+      if (in_reset) seen_reset = 1'b1;
+      if (in_reset) model.latency.late_since_reset = 0;
+      if (in_reset) model.latency.reload_excess = 0;
 
       // A reset before the answer leaves the request in flight, and the
       // answer is discarded when it comes.
@@ -155,7 +163,7 @@ module hb_fuse_leaf
       model.overdue_read  = 1'b0;
       model.overdue_pulse = 1'b0;
       previous_low   = 1'b1;
-      previous_reset = !rst_n;
+      previous_reset = in_reset;
       waiting   <= 1'b1;
       read_data <= noise.next();
     end else begin

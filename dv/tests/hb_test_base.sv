@@ -21,6 +21,29 @@ virtual class hb_test_base;
     env.wait_ready();
   endtask
 
+  // rst_n has been low since time zero. Releasing it after the first clock
+  // edge gives a power-up reset of exactly one cycle from the random initial
+  // state.
+  task release_power_up();
+    void'(env.sb.check(env.vif.cycle == 0, $sformatf(
+                       "power-up reset before the first clock edge, cycle %0d", env.vif.cycle)));
+    @(posedge env.vif.clk);
+    #1 env.vif.rst_n = 1'b1;
+  endtask
+
+  // STATUS read with its setup phase in the current cycle, the first one
+  // after a reset
+  task read_first_cycle(string when);
+    bit [31:0] data;
+    bit        error;
+    bit        completed;
+    env.apb.setup(1'b0, REG_STATUS, 32'h0, 4'h0);
+    env.apb.finish(data, error, completed);
+    void'(env.sb.check(completed, {when, ": read in the first cycle after reset completed"}));
+    void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first read"}));
+    void'(env.sb.compare(data, 32'h0, {when, ": STATUS in the first cycle after reset"}));
+  endtask
+
   // main cells on distinct rows and columns
   function void pick_cells(int m, int count, output int row[], output int col[]);
     hb_sram_model model = srams[m];

@@ -13,6 +13,10 @@ virtual class hb_test_group_base extends hb_test_base;
   int expect_headers;
   bit fused_before[16][];
 
+  // With one_cycle set the resets of reset_group last exactly one cycle and
+  // a STATUS read follows in the first cycle after each.
+  bit one_cycle;
+
   function new(hb_env env);
     super.new(env);
   endfunction
@@ -282,11 +286,16 @@ virtual class hb_test_group_base extends hb_test_base;
   endtask
 
   // ------------------------------------------------------------------ reload
+  task reset_group(string what);
+    env.reset(one_cycle ? 1 : 8, 1'b1);
+    if (one_cycle) read_first_cycle(what);
+  endtask
+
   task reload_expect(bit want[16][], string what);
     bit image[16][];
     int headers;
     int blocks;
-    env.reset(8, 1'b1);
+    reset_group(what);
     env.wait_ready();
     env.decode_fuses(image, headers, blocks);
     for (int k = 0; k < env.build.memories; k++) begin

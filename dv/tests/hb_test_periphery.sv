@@ -112,13 +112,16 @@ virtual class hb_test_periphery extends hb_test_base;
   // Holds rst_n low for length cycles with PREADY checked low in each from
   // the second on (the first cycle only where first_cycle is set). On
   // return the current cycle is the first one after reset.
+  task start_watch();
+    if (watching) return;
+    watching = 1;
+    fork
+      watch_ready();
+    join_none
+  endtask
+
   task reset_now(int length, bit randomize_chain = 1'b1, bit first_cycle = 1'b0);
-    if (!watching) begin
-      watching = 1;
-      fork
-        watch_ready();
-      join_none
-    end
+    start_watch();
     // With first_cycle set, a setup phase on the bus moves to its access
     // phase in the first reset cycle and must not complete.
     #1 env.vif.rst_n = 1'b0;
@@ -134,6 +137,68 @@ virtual class hb_test_periphery extends hb_test_base;
     end
     #1 env.vif.rst_n = 1'b1;
     release_cycle = env.vif.cycle;
+  endtask
+
+  task power_up_one_cycle();
+    start_watch();
+    release_power_up();
+    release_cycle = env.vif.cycle;
+  endtask
+
+  // Register values after a reset and its reload
+  task expect_reset_values();
+    bit [31:0] march_c[6] = '{32'h0012, 32'h00C4, 32'h0064, 32'h00C5, 32'h0065, 32'h0002};
+    env.expect_reg(REG_CTRL, 32'h0);
+    env.expect_reg(REG_MEM_MASK, (32'h1 << env.build.memories) - 1);
+    env.expect_reg(REG_OPTIONS, 32'h0);
+    env.expect_reg(REG_STATUS, STATUS_READY);
+    env.expect_reg(REG_IRQ_ENABLE, 32'h0);
+    env.expect_reg(REG_FUSE_TIMING, 32'h0040_0010);
+    env.expect_reg(REG_LATENCY, 32'h0);
+    env.expect_reg(REG_STALLS, 32'h0);
+    env.expect_reg(REG_FAILS, 32'h0);
+    for (int e = 0; e < 16; e++) env.expect_reg(REG_MCODE + 12'(4 * e), e < 6 ? march_c[e] : 32'h0);
+    for (int k = 0; k < env.build.memories; k++) env.expect_reg(REG_RESULT + 12'(4 * k), 32'h0);
+  endtask
+
+  // ----------------------------------------------- first cycle after reset
+  // One access with its setup phase in the first cycle after reset, of the
+  // kind chosen by pass.
+  task first_access(int pass, string when);
+    bit [31:0] data;
+    bit        error;
+    case (pass % 3)
+      0: begin
+        access_now(1'b0, REG_STATUS, 32'h0, data, error);
+        void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first read"}));
+        void'(env.sb.compare(data, 32'h0, {when, ": STATUS in the first cycle after reset"}));
+        env.expect_reg(REG_MCODE, 32'h0012);
+      end
+      1: begin
+        access_now(1'b1, REG_OPTIONS, 32'h5, data, error);
+        void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first write"}));
+        env.expect_reg(REG_OPTIONS, 32'h5);
+        env.write_reg(REG_OPTIONS, 32'h0);
+      end
+      default: begin
+        access_now(1'b1, REG_CTRL, CTRL_START, data, error);
+        void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first START"}));
+        env.expect_reg(REG_IRQ_STATUS, IRQ_REFUSED);
+        env.read_reg(REG_STATUS, data);
+        void'(env.sb.compare(data[1:0], 2'b00, {when, ": no session after START at reset end"}));
+      end
+    endcase
+  endtask
+
+  // START during the reload is refused and leaves the reload untouched.
+  task start_in_reload(string when);
+    bit [31:0] data;
+    env.write_reg(REG_IRQ_STATUS, IRQ_REFUSED);
+    env.write_reg(REG_CTRL, CTRL_START);
+    env.expect_reg(REG_IRQ_STATUS, IRQ_REFUSED, IRQ_REFUSED | IRQ_READY);
+    env.read_reg(REG_STATUS, data);
+    void'(env.sb.compare(data[1:0], 2'b00, {when, ": no session after START in the reload"}));
+    void'(env.sb.check(env.vif.ready === 1'b0, {when, ": START landed in the reload"}));
   endtask
 
   // Waits for ready and checks that the reload took the same cycles after
@@ -251,7 +316,7 @@ virtual class hb_test_periphery extends hb_test_base;
 
   // Committed block of random entries in several memories, then a reload,
   // so every chain starts with content that a misaligned ring would show.
-  task load_base(output bit image[16][], input int skip);
+  task load_base(output bit image[16][], input int skip, input int length = 8);
     int headers;
     int blocks;
     empty_image(image);
@@ -263,7 +328,7 @@ virtual class hb_test_periphery extends hb_test_base;
     end
     fuse.erase();
     void'(env.preload_block(0, 32 * env.build.fuse_blocks, image, 1'b1));
-    env.reset(8, 1'b1);
+    env.reset(length, 1'b1);
     env.wait_ready();
     env.decode_fuses(image, headers, blocks);
     expect_chains(image, "base reload");

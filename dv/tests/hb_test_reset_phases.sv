@@ -5,11 +5,20 @@
 class hb_test_reset_phases extends hb_test_periphery;
   int m;
   bit base[16][];
+  bit one_cycle;
 
   localparam int PHASE_FUSE = 7;
 
-  function new(hb_env env);
+  // With one_cycle set every reset lasts exactly one cycle, the power-up
+  // reset included, and each is followed by an access in its first cycle
+  // after, except the reset that loads the base block.
+  function new(hb_env env, bit one_cycle = 1'b0);
     super.new(env);
+    this.one_cycle = one_cycle;
+  endfunction
+
+  function int reset_cycles(int length);
+    return one_cycle ? 1 : length;
   endfunction
 
   task body();
@@ -18,10 +27,15 @@ class hb_test_reset_phases extends hb_test_periphery;
     int state;
 
     m = default_memory();
-    @(posedge env.vif.clk);
-    reset_now(8);
+    if (one_cycle) begin
+      power_up_one_cycle();
+      first_access(0, "power-up");
+    end else begin
+      @(posedge env.vif.clk);
+      reset_now(8);
+    end
     wait_reload("first reload");
-    load_base(base, -1);
+    load_base(base, -1, reset_cycles(8));
     pick_free_cells(m, 3, row, col);
     srams[m].stuck_at(AREA_MAIN, row[0], col[0], 1'b1);
     srams[m].stuck_at(AREA_MAIN, row[1], col[1], 1'b0);
@@ -34,46 +48,6 @@ class hb_test_reset_phases extends hb_test_periphery;
     normal_session(m, "before the final programming", state);
     expect_state(state, RES_REPAIRED, "repair before the final programming");
     final_programming();
-  endtask
-
-  // ----------------------------------------------- first cycle after reset
-  // One access with its setup phase in the first cycle after reset, of the
-  // kind chosen by pass.
-  task first_access(int pass, string when);
-    bit [31:0] data;
-    bit        error;
-    case (pass % 3)
-      0: begin
-        access_now(1'b0, REG_STATUS, 32'h0, data, error);
-        void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first read"}));
-        void'(env.sb.compare(data, 32'h0, {when, ": STATUS in the first cycle after reset"}));
-        env.expect_reg(REG_MCODE, 32'h0012);
-      end
-      1: begin
-        access_now(1'b1, REG_OPTIONS, 32'h5, data, error);
-        void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first write"}));
-        env.expect_reg(REG_OPTIONS, 32'h5);
-        env.write_reg(REG_OPTIONS, 32'h0);
-      end
-      default: begin
-        access_now(1'b1, REG_CTRL, CTRL_START, data, error);
-        void'(env.sb.compare(error, 0, {when, ": PSLVERR of the first START"}));
-        env.expect_reg(REG_IRQ_STATUS, IRQ_REFUSED);
-        env.read_reg(REG_STATUS, data);
-        void'(env.sb.compare(data[1:0], 2'b00, {when, ": no session after START at reset end"}));
-      end
-    endcase
-  endtask
-
-  // START during the reload is refused and leaves the reload untouched.
-  task start_in_reload(string when);
-    bit [31:0] data;
-    env.write_reg(REG_IRQ_STATUS, IRQ_REFUSED);
-    env.write_reg(REG_CTRL, CTRL_START);
-    env.expect_reg(REG_IRQ_STATUS, IRQ_REFUSED, IRQ_REFUSED | IRQ_READY);
-    env.read_reg(REG_STATUS, data);
-    void'(env.sb.compare(data[1:0], 2'b00, {when, ": no session after START in the reload"}));
-    void'(env.sb.check(env.vif.ready === 1'b0, {when, ": START landed in the reload"}));
   endtask
 
   // After a reset the chain must equal the committed fuse blocks.
@@ -95,8 +69,10 @@ class hb_test_reset_phases extends hb_test_periphery;
     int        length = env.rng.range(2, 6);
     string     when = $sformatf("reset in phase %0d", phase);
 
+    length = reset_cycles(length);
     @(posedge env.vif.clk);
-    reset_now(5);
+    reset_now(reset_cycles(5));
+    if (one_cycle) first_access(phase + 1, {"before ", when});
     check_reload({"reload before ", when});
     start_timed(1 << m, phase == PHASE_FUSE ? CTRL_FUSE_PROG : 32'h0);
 
@@ -144,6 +120,7 @@ class hb_test_reset_phases extends hb_test_periphery;
     int    offset;
     int    length = env.rng.range(2, 5);
     string when;
+    length = reset_cycles(length);
     case (pass)
       0:       offset = env.rng.range(1, 60);
       1:       offset = int'(reload_length) / 2;
@@ -153,7 +130,7 @@ class hb_test_reset_phases extends hb_test_periphery;
     when = $sformatf("reset %0d cycles into the reload", offset);
 
     @(posedge env.vif.clk);
-    reset_now(4, 1'b0);
+    reset_now(reset_cycles(4), 1'b0);
     first_access(pass, {"first ", when});
     wait_cycle(release_cycle + offset);
     void'(env.sb.check(env.vif.ready === 1'b0, {when, ": reload still running"}));
@@ -174,7 +151,8 @@ class hb_test_reset_phases extends hb_test_periphery;
     env.check_fuse(1'b1);
     save_chains(saved);
     @(posedge env.vif.clk);
-    reset_now(6);
+    reset_now(reset_cycles(6));
+    if (one_cycle) first_access(2, "final block");
     check_reload("reload of the final block");
     expect_chains(saved, "reload of the final block");
     normal_session(m, "after the final block", state);

@@ -6,8 +6,9 @@ class hb_test_wait_reset extends hb_test_wait_base;
   int m;
   int mask;
 
-  function new(hb_env env);
+  function new(hb_env env, bit one_cycle = 1'b0);
     super.new(env);
+    this.one_cycle = one_cycle;
   endfunction
 
   task body();
@@ -21,7 +22,11 @@ class hb_test_wait_reset extends hb_test_wait_base;
     m    = default_memory();
     mask = 1 << m;
     if (env.seed % 2 == 0) env.fuse_timing = 32'h0008_0005;
-    bring_up();
+    if (one_cycle) begin
+      release_power_up();
+      read_first_cycle("power-up");
+      env.wait_ready();
+    end else bring_up();
 
     // committed block 0
     repeat (2) stuck_cell(m, env.rng.next() [0]);
@@ -44,7 +49,7 @@ class hb_test_wait_reset extends hb_test_wait_base;
     void'(env.sb.check(!word[31], $sformatf("header 1 uncommitted, 0x%08h", word)));
 
     // ------------------------------------------------ reset in a reload read
-    env.reset(8, 1'b1);
+    reset_group("reset before the held reload read");
     set_profile(LATENCY_FIXED, 40);
     wait_overdue(1'b0, "a reload read held by wait");
     void'(env.sb.check(env.vif.ready === 1'b0, "reload still running"));

@@ -35,6 +35,10 @@ function automatic hb_test_base create_periphery(string name, hb_env env);
       hb_test_reset_phases test = new(env);
       return test;
     end
+    "reset_phases_one_cycle": begin
+      hb_test_reset_phases test = new(env, 1'b1);
+      return test;
+    end
     "test_only_counts": begin
       hb_test_test_only_counts test = new(env);
       return test;

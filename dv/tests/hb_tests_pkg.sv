@@ -31,13 +31,13 @@ package hb_tests_pkg;
   `include "hb_test_fuse_reload.sv"
   `include "hb_test_spares_used.sv"
   `include "hb_test_abort.sv"
-  `include "hb_test_reset_busy.sv"
   `include "hb_test_test_only.sv"
   `include "hb_test_fuse_abort.sv"
   `include "hb_tests_review.svh"
   `include "hb_tests_collector.svh"
   `include "hb_tests_group.svh"
   `include "hb_tests_periphery.svh"
+  `include "hb_test_reset_busy.sv"
   `include "hb_tests_analyzer.svh"
   `include "hb_tests_wait.svh"
   `include "hb_test_cov_fuse_verify.sv"
@@ -97,6 +97,10 @@ package hb_tests_pkg;
       end
       "reset_busy": begin
         hb_test_reset_busy test = new(env);
+        return test;
+      end
+      "reset_busy_one_cycle": begin
+        hb_test_reset_busy test = new(env, 1'b1);
         return test;
       end
       "test_only": begin

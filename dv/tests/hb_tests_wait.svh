@@ -25,6 +25,10 @@ function automatic hb_test_base create_wait(string name, hb_env env);
       hb_test_wait_reset test = new(env);
       return test;
     end
+    "wait_reset_one_cycle": begin
+      hb_test_wait_reset test = new(env, 1'b1);
+      return test;
+    end
     "wait_reload": begin
       hb_test_wait_reload test = new(env);
       return test;
