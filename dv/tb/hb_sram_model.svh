@@ -79,6 +79,7 @@ class hb_sram_model;
   hb_fail_t      fails[$];
   int            reads;
   int            writes;
+  longint        array_operations;
   string         errors[$];
   hb_rng         rng;
   bit            quiet;
@@ -318,6 +319,7 @@ class hb_sram_model;
     if (trace_ops)
       $display("%0t memory %0d %s %s row %0d mux %0d data %h", $time, memory, write ? "W" : "R",
                kind.name(), row, mux, data);
+    if (kind == READ_ARRAY) array_operations++;
     if (write) begin
       writes++;
       write_cells(index, position, data);

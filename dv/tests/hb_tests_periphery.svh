@@ -12,6 +12,7 @@
 `include "hb_test_march_program.sv"
 `include "hb_test_fuse_verify.sv"
 `include "hb_test_fused_lines.sv"
+`include "hb_test_stall_reset.sv"
 
 function automatic hb_test_base create_periphery(string name, hb_env env);
   case (name)
@@ -49,6 +50,10 @@ function automatic hb_test_base create_periphery(string name, hb_env env);
     end
     "fuse_verify": begin
       hb_test_fuse_verify test = new(env);
+      return test;
+    end
+    "stall_reset": begin
+      hb_test_stall_reset test = new(env);
       return test;
     end
     "fused_lines": begin
