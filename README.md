@@ -213,17 +213,21 @@ exactly when a failure is counted.
 
 The testbench is class-based SystemVerilog in Verilator with the bound
 checkers of `dv/sva/` enabled. The reference model (`dv/model/hb_ref_pkg.sv`)
-implements the seeding, collection, search and walk of the specification and
-an optimal branch-and-bound solver. Every top-level test compares each
-memory's result and repair chain with the model bit for bit, checks soundness
-against the solver, and reruns the BIST with the repair applied. The tests
-cover single cells, lines, random patterns, spare and crossing-cell faults,
-each kind of shared line in the analyzer, incremental repair over several
-insertions with resets and reloads, fuse programming with aborts and resets,
-every register, abort and reset in every phase, loaded march programs, a fuse
-verify error, and the review cases of `doc/design_review.rst`. Known failing
-tests are listed in `dv/known_failures.txt` and counted on their own line, as
-neither passed nor failed. The list is empty at present.
+implements the decoding of the march program, the seeding, collection, search
+and walk of the specification and an optimal branch-and-bound solver. Every
+top-level test compares each memory's result and repair chain with the model
+bit for bit, checks soundness against the solver, and reruns the BIST with the
+repair applied. The tests cover single cells, lines, random patterns, spare
+and crossing-cell faults, each kind of shared line in the analyzer,
+incremental repair over several insertions with resets and reloads, fuse
+programming with aborts and resets, every register, abort and reset in every
+phase, resets of exactly one cycle at power-up and at random points of a
+session with an access in the first cycle after each, a one-cycle reset while
+the stall holds an operation, loaded march programs, a program that ends at
+its first element, a fuse verify error, and the review cases of
+`doc/design_review.rst`. Known failing tests are listed in
+`dv/known_failures.txt` and counted on their own line, as neither passed nor
+failed. The list is empty at present.
 
 Every test starts from random initial state. The builds use Verilator's
 `--x-assign unique` and `--x-initial unique`, each run passes
