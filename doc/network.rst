@@ -648,8 +648,9 @@ root's down sender, 2 (H + 1) cycles of hops, the 6 flits of the response and
 one cycle at the leaf. The time to the first flit is one cycle, or, for a
 request that meets a register transfer at its leaf, the hold of section 6.2,
 which ends at most 7 cycles after the last cycle of that transfer. The
-protocol models check the bound at their size (``doc/protocol_models.rst``),
-and the stress tests measure the worst wait of every leaf against it.
+protocol models check the bound at their size (``doc/protocol_models.rst``).
+The stress tests check the wait to the fuse box access of every leaf against
+W, and the controller-visible wait against a looser sum of idle transits.
 
 9.4 Reload of all controllers at once
 -------------------------------------

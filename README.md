@@ -309,8 +309,9 @@ at present.
 ## Results
 
 Every figure below was measured on this repository by the make target named
-in its row. The routed figures come from one run of make pnr and one of make
-pnr-tan on the released RTL. make pnr-tan lays out the network's synthesis
+in its row. The controller's routed figures come from one run of make pnr on
+the current RTL, and the network's from one run of make pnr-tan on the
+network RTL of release 1.1, which has not changed since. make pnr-tan lays out the network's synthesis
 build whole, because it stays below 40,000 cells, and the network's routed
 cell count includes the buffers and hold cells that the flow adds.
 
@@ -324,14 +325,14 @@ cell count includes the buffers and hold cells that the flow adds.
 | Analysis latency, worst directed case, large / small | <= 284 / 52 cycles | 282 / 42 cycles | make test (latency_worst) |
 | Reload length after reset, default group, large / small | one fixed count | 6,264 / 1,088 cycles for every fuse content tried | make test (reload_cycles) |
 | Reload length behind a late fuse (net build), against FUSE_BLOCKS (L + 92) plus R - 14 per read of R > 16 cycles | within the bound | within the bound in every run | make test (net build, wait_reload, wait_latency) |
-| Cells after synthesis, large build | < 30,000 | 26,407 | make synth |
+| Cells after synthesis, large build | < 30,000 | 26,436 | make synth |
 | Collector storage flops, large build | 560 (closed form) | 560 | make synth |
 | Worst setup slack at 2.222 ns, slow corner, before placement | >= 0 | +716 ps (input to output), +1,065 ps register to register | make synth |
 | Routed layout, large build: unrouted nets, router DRC violations | 0, 0 | 0, 0 | make pnr |
-| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +432.8 ps / +47.6 ps, TNS 0 / 0 | make pnr |
-| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +734.6 ps / +27.2 ps, TNS 0 / 0 | make pnr |
-| Cells, area and utilization after routing | none | 26,641 cells, 3,768 um^2, 52 percent | make pnr |
-| Power, WC / BC | none | 3.19 mW / 5.16 mW | make pnr |
+| Setup WNS / hold WNS after routing, slow corner (WC) | >= 0 | +483.2 ps / +47.0 ps, TNS 0 / 0 | make pnr |
+| Setup WNS / hold WNS after routing, fast corner (BC) | >= 0 | +681.9 ps / +25.7 ps, TNS 0 / 0 | make pnr |
+| Cells, area and utilization after routing | none | 26,766 cells, 3,774 um^2, 52 percent | make pnr |
+| Power, WC / BC | none | 3.20 mW / 5.17 mW | make pnr |
 | Gate level: reset from X in Icarus, program_later on the netlist | pass | pass, pass | make gate |
 | Line / branch coverage per unit | >= 90 / 90 percent | 100 / 100 in every unit except hb_fuse branches (99.1) | make coverage |
 | Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
@@ -350,7 +351,7 @@ table next to the planned split of the architecture.
 | hb_ra | 4,938 | 3,000 |
 | hb_rep | 1,791 | 1,500 |
 | hb_fuse | 2,741 | 2,000 |
-| hb_csr | 3,713 | 3,000 |
+| hb_csr | 3,742 | 3,000 |
 
 ### Access network
 
