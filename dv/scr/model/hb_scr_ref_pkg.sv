@@ -524,8 +524,12 @@ package hb_scr_ref_pkg;
       return free_count(m, KIND_ROW) >= free_count(m, KIND_COLUMN) ? KIND_ROW : KIND_COLUMN;
     endfunction
 
+    // NO_SPARE reports the kind fixed or preferred by the last decision,
+    // never the fallback kind, and the entry of the last spare that failed,
+    // which can be of the other kind.
     function void allocate(int m, int fixed_kind, bit hist_row, bit hist_col, int row, int column,
                            bit software);
+      int failed_entry = 0;
       forever begin
         int kind = fixed_kind >= 0 ? fixed_kind : preferred(m, hist_row, hist_col);
         int chosen = kind;
@@ -540,7 +544,7 @@ package hb_scr_ref_pkg;
                                  (kind == KIND_COLUMN ? 8 : 0) | (software ? 2 : 0)));
           last.result = RESULT_NO_SPARE;
           last.kind   = kind;
-          last.entry  = 0;
+          last.entry  = failed_entry;
           last.line   = kind == KIND_ROW ? row : column;
           return;
         end
@@ -549,6 +553,7 @@ package hb_scr_ref_pkg;
           if (chosen == KIND_ROW) bad_row[m][entry] = 1;
           else bad_col[m][entry] = 1;
           log_line(LOG_SPARE_BAD, m, chosen, line, (chosen == KIND_COLUMN ? 8 : 0) | entry);
+          failed_entry = entry;
           continue;
         end
         set_entry(m, chosen, entry, 1'b1, line);
@@ -582,12 +587,13 @@ package hb_scr_ref_pkg;
       last.line      = 0;
       last.check_row = row;
       last.check_mux = mux;
-      // A crossing cell wants no kind, so REPAIR_RESULT has no line to give.
+      // A crossing cell chooses no spare and reports its row.
       if (row_done && col_done) begin
         logs.push_back(scr_log(LOG_NO_SPARE, m, row, column, 4));
         last.result = RESULT_NO_SPARE;
-        last.kind   = -1;
+        last.kind   = KIND_ROW;
         last.entry  = 0;
+        last.line   = row;
         return;
       end
       kind = row_done ? KIND_COLUMN : col_done ? KIND_ROW : -1;

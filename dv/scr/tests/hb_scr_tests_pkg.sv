@@ -46,6 +46,7 @@ package hb_scr_tests_pkg;
       "log_read_event":     begin hb_scr_log_read_event test = new(env); return test; end
       "sw_no_spare":        begin hb_scr_sw_no_spare test = new(env); return test; end
       "sw_no_spare_bad":    begin hb_scr_sw_no_spare_bad test = new(env); return test; end
+      "hard_no_spare_bad":  begin hb_scr_hard_no_spare_bad test = new(env); return test; end
       "init_chain":         begin hb_scr_init_chain test = new(env); return test; end
       "repair_latency":     begin hb_scr_repair_latency test = new(env); return test; end
       "update_window":      begin hb_scr_update_window test = new(env); return test; end

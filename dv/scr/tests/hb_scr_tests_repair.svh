@@ -27,20 +27,17 @@ virtual class hb_scr_repair_test extends hb_scr_test;
     wait_outcome(count, 400000);
   endtask
 
-  // Without a repair ENTRY reads 0, and COLUMN and LINE give the kind and
-  // line wanted, which a crossing cell does not have.
+  // Every bit is compared, the unlisted ones read zero. The check read of
+  // these tests is clean.
   task check_result();
     bit [31:0] expected = 0;
-    bit [31:0] mask = 32'h8000_0EFF;
-    expected[3:0] = env.alloc.last.result;
-    expected[7:4] = env.alloc.last.memory;
-    if (env.alloc.last.kind >= 0) begin
-      expected[8]     = env.alloc.last.kind == KIND_COLUMN;
-      expected[25:16] = env.alloc.last.line;
-      mask |= 32'h03FF_0100;
-    end
-    if (env.alloc.last.result == RESULT_REPAIRED) expected[11:9] = env.alloc.last.entry;
-    env.expect_reg(SCR_REG_REPAIR_RESULT, expected, mask, "REPAIR_RESULT");
+    expected[3:0]   = env.alloc.last.result;
+    expected[7:4]   = env.alloc.last.memory;
+    expected[8]     = env.alloc.last.kind == KIND_COLUMN;
+    expected[11:9]  = env.alloc.last.entry;
+    expected[25:16] = env.alloc.last.line;
+    void'(env.sb.check(env.alloc.last.kind >= 0, "model gives no kind for REPAIR_RESULT"));
+    env.expect_reg(SCR_REG_REPAIR_RESULT, expected, 32'hFFFF_FFFF, "REPAIR_RESULT");
   endtask
 
   // every word of the repaired row read back after the repair
@@ -589,5 +586,42 @@ class hb_scr_sw_no_spare_bad extends hb_scr_sw_no_spare;
     env.expect_reg(SCR_REG_IRQ_STATUS, 32'h88, 32'h88, "IRQ_STATUS.SPARE_BAD and REPAIR_FAIL");
     env.check_counters(0, 0, 0, 0, -1);
     env.check_bad_spares();
+  endtask
+endclass
+
+// ------------------------------------------------------- hard_no_spare_bad
+// Every spare of the memory fails its test under a hard cell with no flags.
+// The free counts switch the preferred kind after each failure, so the last
+// failed spare can be of the other kind than the one REPAIR_RESULT reports.
+class hb_scr_hard_no_spare_bad extends hb_scr_repair_test;
+  int m = -1;
+
+  function new(hb_scr_env env);
+    super.new(env);
+  endfunction
+
+  function void setup();
+    for (int k = env.group.memories - 1; k > 0; k--)
+      if (env.group.sr[k] > 0 && env.group.sc[k] > 0) m = k;
+    if (m < 0) return;
+    for (int e = 0; e < env.group.sr[m]; e++) env.alloc.set_entry(m, KIND_ROW, e, 1'b0, 0);
+    for (int j = 0; j < env.group.sc[m]; j++) env.alloc.set_entry(m, KIND_COLUMN, j, 1'b0, 0);
+  endfunction
+
+  task body();
+    void'(env.sb.check(m > 0, "group has a memory with both kinds of spare"));
+    if (m < 0) return;
+    for (int e = 0; e < env.group.sr[m]; e++)
+      env.spare_fault(m, AREA_ROW_CELL, e, (5 * e + 1) % env.group.columns(m));
+    for (int j = 0; j < env.group.sc[m]; j++) env.spare_fault(m, AREA_COL_CELL, 7 + 11 * j, j);
+    repair_cell(m, 30, 1, 2, 30, 1);
+    void'(env.sb.check(env.alloc.last.result == RESULT_NO_SPARE, "model found a spare"));
+    $display("hard_no_spare_bad: memory %0d, model reports %0s line %0d and entry %0d", m,
+             env.alloc.last.kind == KIND_COLUMN ? "column" : "row", env.alloc.last.line,
+             env.alloc.last.entry);
+    check_result();
+    env.check_bad_spares();
+    env.expect_reg(SCR_REG_IRQ_STATUS, 32'h88, 32'h88, "IRQ_STATUS.SPARE_BAD and REPAIR_FAIL");
+    env.check_counters(0, -1, 0, 0, -1);
   endtask
 endclass

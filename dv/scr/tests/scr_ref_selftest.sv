@@ -147,6 +147,9 @@ module scr_ref_selftest;
     void'(alloc.hard_cell(0, 10, 0, 7));
     expect_equal("crossing", alloc.last.result, RESULT_NO_SPARE);
     expect_equal("crossing log", alloc.logs[$].detail, 4);
+    expect_equal("crossing kind", alloc.last.kind, KIND_ROW);
+    expect_equal("crossing line", alloc.last.line, 10);
+    expect_equal("crossing entry", alloc.last.entry, 0);
 
     // row 10 repaired, a new column: column fixed
     void'(alloc.hard_cell(0, 10, 1, 0));
@@ -169,10 +172,25 @@ module scr_ref_selftest;
     alloc.software_request(0, 1'b0, 41);
     expect_equal("software no spare", alloc.last.result, RESULT_NO_SPARE);
     expect_equal("software no spare log", alloc.logs[$].detail, 2);
+    expect_equal("software no spare entry", alloc.last.entry, 0);
+    expect_equal("software no spare line", alloc.last.line, 41);
 
     // memory 3 has no spare rows: a cell goes to a column
     void'(alloc.hard_cell(3, 5, 4, 1));
     expect_equal("memory 3 kind", alloc.last.kind, KIND_COLUMN);
+
+    // every spare of memory 1 fails: the free counts alternate the kind,
+    // column 2 fails last and the row that is preferred then has no spare
+    for (int e = 0; e < group.sr[1]; e++) alloc.spare_faults.push_back('{1, AREA_ROW_CELL, e, 3});
+    for (int j = 0; j < group.sc[1]; j++) alloc.spare_faults.push_back('{1, AREA_COL_CELL, 9, j});
+    void'(alloc.hard_cell(1, 30, 1, 2));
+    expect_equal("all bad result", alloc.last.result, RESULT_NO_SPARE);
+    expect_equal("all bad kind", alloc.last.kind, KIND_ROW);
+    expect_equal("all bad line", alloc.last.line, 30);
+    expect_equal("all bad entry", alloc.last.entry, 2);
+    expect_equal("all bad bits", alloc.bad_spares(1), 32'h0703);
+    expect_equal("all bad log", alloc.logs[$].detail, 0);
+    expect_equal("all bad last test", alloc.logs[$-1].detail, 8 | 2);
   endtask
 
   initial begin
