@@ -257,8 +257,9 @@ registers. One fuse box model serves every window. The stress bench drives
 the stress build with testbench fuse requesters and APB slaves in place of
 the controllers. Its tests cover register accesses to every leaf and to the
 root, refused accesses, broadcasts, refusals outside the windows, random fuse
-and register traffic with controller and network resets at random points and
-an access in the first cycle after each, the review cases N1 to N5, one
+and register traffic with controller and network resets at random points,
+of several cycles and of exactly one cycle, and an access in the first cycle
+after each, the review cases N1 to N5, one
 directed test per counterexample of the protocol models, the worst fuse wait
 against the bound of the network specification, and the register and fuse
 read latencies. The test build bench runs four real controllers behind the
@@ -266,7 +267,7 @@ network: a broadcast START with every result and chain compared with the
 controller's reference model, programming from all four at once, a common
 reset and reload with every window of the fuse box decoded and compared,
 incremental repair over two insertions, and resets of the network and of one
-controller during programming. Known failing network runs are listed in
+controller during programming, also of exactly one cycle. Known failing network runs are listed in
 `dv/tan/known_failures.txt`, which is empty at present.
 
 The scrub engine has one transaction-level reference model
@@ -303,8 +304,9 @@ the reload-required flag, each reset also of exactly one cycle at random
 points, and a controller session started while the engine
 holds the chain. A bench of the chain multiplexer alone checks its grant
 rules and shift count. Known failing engine runs are listed in
-`dv/scr/known_failures.txt` and `dv/scr/sys/known_failures.txt`, both empty
-at present.
+`dv/scr/known_failures.txt`, which is empty, and
+`dv/scr/sys/known_failures.txt`, which lists sys_ctrl_reset_short:3 (see the
+known issues).
 
 ## Results
 
@@ -531,6 +533,33 @@ Each entry names a miss, a part not built or a weakness found so far.
 - The network's bound checkers and the model counterexample tests read
   internal register and wire names of the units and of the stress top, so a
   rename there breaks the bench build.
+- The controller's bound checkers in `dv/sva` are not part of make lint.
+  slang rejects two of them (hb_ra_checker declares SLOTS after it uses it
+  in a port width, and hb_cmp_checker reads an element of a queue in a
+  continuous assignment), and Verilator -Wall reports LATCH and
+  IMPLICITSTATIC warnings in hb_cmp_checker's packing model. Verilator
+  builds and runs them in every controller test.
+- The net build does not run empty_program and stall_reset, because their
+  completion bound and reload length assume fixed fuse timing. The
+  controller's reference model does not compute LATENCY. empty_program
+  checks that it keeps its value, and latency_worst checks it against the
+  budget. The completion bound of empty_program allows 64 cycles per memory
+  for the hand-overs between steps, which the specification does not time.
+- The one-cycle resets that reset_busy_one_cycle and reset_phases_one_cycle
+  drive at random points seldom fall on an operation held by the stall.
+  stall_reset covers that case on purpose.
+- At the network root, REFUSED_ID is updated at the edge of a refusal, and
+  the refusal count and IRQ_STATUS.REFUSED one edge later (FUSE_READS and
+  FUSE_PULSES also count one edge late). A read in between sees the new
+  identifier with the old count. No event is lost.
+- The network test build bench leaves two kinds of fuse request out of its
+  wait bounds: a request raised during a network reset, and the first
+  request after one that a controller reset dropped. The read that
+  leaf_reset_states makes after a reset comes 20 cycles after it, not in
+  the first cycle (the stress bench's other reset tests make that access).
+  The shared fuse box model checks its strobes only from the second reset
+  cycle, so the first reset cycle is checked by the two bench tops and not
+  in the gate-level bench.
 - The scrub engine has no closure yet. make coverage, make formal and make
   mutants do not include its units, and it has no synthesis, layout or
   gate-level target. Its budgets of 15,000 cells and 450 MHz are therefore
@@ -575,13 +604,23 @@ Each entry names a miss, a part not built or a weakness found so far.
 - The engine bench does not reset the engine during INIT_CHAIN. Grant loss is
   tested on the system build only, because the engine bench ties the grant
   high.
-- IRQ_STATUS.UNCORR, HARD and DROP are set two cycles after the counter and
-  the log entry of their event, and PASS in the cycle of its count. The
-  specification does not fix the cycle of a status bit, so clear_event
-  places its W1C writes against the cycle that sets the bit, seen on irq.
-  The cycle of PASS_COUNT is taken from the same bit, because no port
-  shows the count itself.
-- CANCEL_COUNT and FIX_DROP_COUNT are not tested with CTRL.CLEAR in the
-  cycle of their event, because no port shows that cycle.
+- No port shows PASS_COUNT change, so clear_event takes the cycle of a pass
+  from IRQ_STATUS.PASS on irq, which the engine specification sets at the
+  same edge as the count. CANCEL_COUNT, FIX_DROP_COUNT and REPAIR_COUNT are
+  not tested with CTRL.CLEAR in the cycle of their event.
+- The system bench's sys_ctrl_reset_short:3 fails and is listed as a known
+  failure. After a controller reset of exactly one cycle in the first cycle
+  of the update window, `s_fn_ready` of the memory is still low in the first
+  cycle after the reset, because the chain multiplexer's grant falls only in
+  that cycle and the engine releases its hold after it. The engine
+  specification's controller reset table says that a functional access in
+  that cycle is taken normally. The access is held, not lost, and the
+  disagreement between the specification and the design is not settled.
+- REPAIR_REQ.GO falls one cycle after REPAIR_RESULT is written, so a read in
+  that cycle shows GO set beside the new result and a REPAIR_REQ write in
+  that cycle is ignored. The interface says GO reads 1 while the request
+  waits or runs, and does not settle that cycle.
+- The engine's reference model has no CHECK_FAIL or ABORT fields of
+  REPAIR_RESULT, so the abort tests compare only its RESULT field.
 - The engine's bound checkers read internal names of its units, so a rename
   there breaks the bench build.
