@@ -407,8 +407,8 @@ walk).
 | `ready` low for the guard | one cycle per STEAL + 1 cycles | one cycle | make test (engine: guard) |
 | Repair latency, idle port, row repair of memory 2, small / large | 2 (L + 1) plus test and copy (formula of the specification, 11.3) | 401 / 3,005 cycles, equal to the formula | make test (engine: repair_latency) |
 | Repair latency, idle port, column repair, small memory 1 / large memory 3 | formula of the specification, 11.3 | 4,557 / 18,909 cycles, equal to the formula | make test (engine: repair_latency) |
-| Engine bench runs, small and large builds, with the reference model self-test | all pass | 88 passed, 0 failed | make test (scr-test) |
-| System build and chain multiplexer bench runs | all pass | 23 passed, 0 failed | make test (scr-sys-test) |
+| Engine bench runs, small and large builds, with the reference model self-test | all pass | 111 passed, 0 failed | make test (scr-test) |
+| System build and chain multiplexer bench runs | all pass | 30 passed, 0 failed, 1 known failure (sys_ctrl_reset_short:3) | make test (scr-sys-test) |
 | Coherence model, row and column repair with the rules of the specification | no error | no error, 87,392 / 131,280 states, 493,017 / 596,982 rules fired, 48 / 63 s | make model (scr_row, scr_column) |
 | Coherence model, all 26 runs (18 must pass, 8 must stop on their assertion) | as expected, each under 300 s | as expected, largest run 948,226 states and 4,864,911 rules fired in 227 s (scr_soft_column) | make model |
 
