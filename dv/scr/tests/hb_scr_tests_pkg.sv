@@ -21,6 +21,12 @@ package hb_scr_tests_pkg;
   `include "hb_scr_tests_extra.svh"
   `include "hb_scr_tests_meet.svh"
 
+  // reset test with one-cycle resets
+  function automatic hb_scr_test one_cycle(hb_scr_reset_test test);
+    test.short_reset = 1;
+    return test;
+  endfunction
+
   function automatic hb_scr_test create(string name, hb_scr_env env);
     case (name)
       "soft_scrub":         begin hb_scr_soft_scrub test = new(env); return test; end
@@ -60,31 +66,11 @@ package hb_scr_tests_pkg;
       "reset_copy":         begin hb_scr_reset_copy test = new(env); return test; end
       "reset_rotation":     begin hb_scr_reset_rotation test = new(env); return test; end
       "reset_window":       begin hb_scr_reset_window test = new(env); return test; end
-      "reset_fix_short": begin
-        hb_scr_reset_fix test = new(env);
-        test.short_reset = 1;
-        return test;
-      end
-      "reset_test_short": begin
-        hb_scr_reset_test_phase test = new(env);
-        test.short_reset = 1;
-        return test;
-      end
-      "reset_copy_short": begin
-        hb_scr_reset_copy test = new(env);
-        test.short_reset = 1;
-        return test;
-      end
-      "reset_rotation_short": begin
-        hb_scr_reset_rotation test = new(env);
-        test.short_reset = 1;
-        return test;
-      end
-      "reset_window_short": begin
-        hb_scr_reset_window test = new(env);
-        test.short_reset = 1;
-        return test;
-      end
+      "reset_fix_short":    begin hb_scr_reset_fix test = new(env); return one_cycle(test); end
+      "reset_test_short":   begin hb_scr_reset_test_phase test = new(env); return one_cycle(test); end
+      "reset_copy_short":   begin hb_scr_reset_copy test = new(env); return one_cycle(test); end
+      "reset_rotation_short": begin hb_scr_reset_rotation test = new(env); return one_cycle(test); end
+      "reset_window_short": begin hb_scr_reset_window test = new(env); return one_cycle(test); end
       "abort_restore":      begin hb_scr_abort_restore test = new(env); return test; end
       "random":             begin hb_scr_random test = new(env); return test; end
       "traffic":            begin hb_scr_traffic test = new(env); return test; end
