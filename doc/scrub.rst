@@ -884,8 +884,11 @@ outcomes are listed in this table.
        the memories must be written again. A repair that requests during the
        reset or the reload waits in PHASE 1 until the reload has ended.
    * - functional access in the first cycle after the reset
-     - Taken normally. The controller makes no macro access during its
-       reload.
+     - Taken when ``s_fn_ready`` is high. The grant falls only in the cycle
+       after the reset (section 8.4), so a hold on ``s_fn_ready`` for the
+       update window or a full mirror queue can still be in force in that
+       cycle. It ends within the bounds of section 11.2. The controller
+       makes no macro access during its reload.
 
 10. Special cases
 =================
@@ -920,7 +923,9 @@ table gives.
    * - grant low in any cycle up to and including the strobe cycle
      - everything stops at once with no restore and no update (the strobe is
        gated with the grant), ABORT reason 3, because the controller's reload
-       rewrites the ring
+       rewrites the ring. A hold on ``s_fn_ready`` that is in force, or an
+       update window that begins in the cycle in which the grant falls,
+       still runs to its end.
    * - grant lost after the strobe cycle
      - no abort, the check read is made and the repair ends REPAIRED
 

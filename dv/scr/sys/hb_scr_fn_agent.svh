@@ -93,6 +93,20 @@ class hb_scr_fn_agent;
     return count;
   endfunction
 
+  // The run of consecutive held cycles that contains the given cycle: its
+  // length, and its first and last cycle. The length is 0 when the request
+  // was not held in that cycle.
+  function int held_run(longint cycle, output longint first, output longint last);
+    bit at[longint];
+    foreach (held[k]) at[held[k]] = 1'b1;
+    first = cycle;
+    last  = cycle;
+    if (!at.exists(cycle)) return 0;
+    while (at.exists(first - 1)) first--;
+    while (at.exists(last + 1)) last++;
+    return int'(last - first + 1);
+  endfunction
+
   function bit busy();
     return script.size() > 0 || request || pending.size() > 0;
   endfunction

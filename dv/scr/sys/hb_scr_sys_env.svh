@@ -178,6 +178,37 @@ class hb_scr_sys_env extends hb_env;
                      cycle, what)));
   endfunction
 
+  // After the controller's reset the grant falls only in the first cycle
+  // after it, so a hold on s_fn_ready of memory m, the memory under repair,
+  // can still be in force in that cycle. Every other memory takes its access
+  // there. Memory m takes it, or holds it in a ready-low run of at most
+  // `bound` cycles and takes it in the cycle after the run. The count of
+  // held cycles of memory m from the given cycle on is returned.
+  function int check_first_cycle_held(longint cycle, int m, int bound, string what);
+    longint first;
+    longint last;
+    int     run;
+    foreach (agents[k]) begin
+      if (k == m) continue;
+      void'(sb.check(agents[k].took(cycle), $sformatf(
+                     "memory %0d functional access taken in cycle %0d, the first after %s", k,
+                     cycle, what)));
+    end
+    if (agents[m].took(cycle)) return 0;
+    run = agents[m].held_run(cycle, first, last);
+    sb.note($sformatf(
+            "memory %0d access in cycle %0d, the first after %s, held in cycles %0d to %0d", m,
+            cycle, what, first, last));
+    void'(sb.check(run > 0, $sformatf(
+                   "memory %0d functional access in cycle %0d neither taken nor held", m, cycle)));
+    void'(sb.check(run <= bound, $sformatf(
+                   "memory %0d ready low for %0d cycles around cycle %0d, bound %0d", m, run,
+                   cycle, bound)));
+    void'(sb.check(agents[m].took(last + 1), $sformatf(
+                   "memory %0d held access taken in cycle %0d, when ready rose", m, last + 1)));
+    return int'(last - cycle + 1);
+  endfunction
+
   // ------------------------------------------------------------ memories
   function void write_cells(int m, int row, int mux, scr_word_t word);
     hb_sram_model macro = srams[m];

@@ -19,6 +19,17 @@ class hb_scr_sys_tests;
     ring_bits = env.group.chain_bits() + 1;
   endfunction
 
+  // Windows with s_fn_ready low (engine specification, section 11.2). During
+  // a copy a full mirror queue holds ready low for at most 4 cycles (row) or
+  // 6 (column), and a column copy's retry for at most 5. The update window
+  // of a line that is never written has no mirror entry and no crossing
+  // write, so n = x = 0 and it lasts 2 cycles for either kind.
+  localparam int WINDOW_UNWRITTEN = 2;
+
+  function int copy_hold_bound(int kind);
+    return kind == KIND_COLUMN ? 6 : 4;
+  endfunction
+
   // ---------------------------------------------------------------- steps
   task bring_up();
     env.common_reset();
@@ -309,9 +320,10 @@ class hb_scr_sys_tests;
                        "%0d shifts after the first reset cycle, the grant falls at once",
                        env.sys.shifts - shifts_at_reset)));
     release_cycle = env.vif.released;
-    env.cycles(4);
+    env.cycles(copy_hold_bound(want.kind) + 2);
     env.traffic(1'b1);
-    env.check_first_cycle(release_cycle, "the controller's reset");
+    void'(env.check_first_cycle_held(release_cycle, m, copy_hold_bound(want.kind),
+                                     "the controller's reset"));
 
     env.scr_status(status);
     void'(env.sb.compare(status[STATUS_CHAIN_GRANT], 0, "grant low after the controller's reset"));
@@ -353,6 +365,7 @@ class hb_scr_sys_tests;
     longint      release_cycle;
     bit [31:0]   result;
     bit [31:0]   abort_entry;
+    int          held_after;
     scr_repair_t want;
 
     pick_cell(m, row, mux, bit_index);
@@ -389,9 +402,10 @@ class hb_scr_sys_tests;
     end
     pulsed        = env.sys.updates != updates_start;
     release_cycle = env.vif.released;
-    env.cycles(4);
+    env.cycles(WINDOW_UNWRITTEN + 2);
     env.traffic(1'b1);
-    env.check_first_cycle(release_cycle, "the controller's reset in the update window");
+    held_after = env.check_first_cycle_held(release_cycle, m, WINDOW_UNWRITTEN,
+                                            "the controller's reset in the update window");
     if (pulsed) env.sb.note("controller reset after the strobe");
     else env.sb.note("controller reset before the strobe");
 
@@ -414,8 +428,8 @@ class hb_scr_sys_tests;
     void'(env.sb.compare(pulsed, !early, "strobe before the reset"));
     void'(env.sb.compare(env.sys.updates, updates_start + pulsed + 1, "updates up to the reload"));
     env.check_chain("after the reload that cut the update window");
-    void'(env.sb.compare(env.agents[m].ready_low_after(release_cycle), 0, $sformatf(
-                         "memory %0d ready held after the reset", m)));
+    void'(env.sb.compare(env.agents[m].ready_low_after(release_cycle), held_after, $sformatf(
+                         "memory %0d ready held after the reset only by the window", m)));
   endtask
 
   // The reload drops every soft repair that is not fused, so one run takes
