@@ -921,11 +921,13 @@ table gives.
        cycle before that one or later
      - no abort, the strobe follows and the repair ends REPAIRED
    * - grant low in any cycle up to and including the strobe cycle
-     - everything stops at once with no restore and no update (the strobe is
-       gated with the grant), ABORT reason 3, because the controller's reload
-       rewrites the ring. A hold on ``s_fn_ready`` that is in force, or an
-       update window that begins in the cycle in which the grant falls,
-       still runs to its end.
+     - no update (the strobe is gated with the grant) and no restore, ABORT
+       reason 3, because the controller's reload rewrites the ring. The
+       rotation stops at once. The spare test, the copy, the mirror queue and
+       the check read stop within two cycles, so in the cycle in which the
+       grant falls and the two after it the engine can still access the
+       macro, with the results discarded, and hold ``s_fn_ready`` low within
+       the bounds of section 11.2.
    * - grant lost after the strobe cycle
      - no abort, the check read is made and the repair ends REPAIRED
 
