@@ -343,7 +343,7 @@ cell count includes the buffers and hold cells that the flow adds.
 | Covergroup bins, both builds | every bin hit or excluded | 284 hit, 24 excluded, 0 holes | make coverage |
 | Proofs at Sr = Sc = 2 | proved | 7 of 7 proved unbounded, fuse window with the fuse wait free | make formal |
 | Mutants, controller and network | 30 or more live rows, at most two waived; 12 or more network rows | 47 live rows (23 control, 24 datapath), 14 of them in the network: 43 killed by their test, 3 proved equivalent by eqy, 1 waived | make mutants |
-| .ci/run on a clean clone, 8 cores | about 30 minutes | 39 minutes: 646 passed, 0 failed, 1 waived | .ci/run |
+| .ci/run on a clean clone, 8 cores | about 30 minutes | 52 minutes: 646 passed, 0 failed, 1 waived | .ci/run |
 
 The cells per unit of the large build, from make synth, are listed in this
 table next to the planned split of the architecture.
@@ -528,7 +528,7 @@ Each entry names a miss, a part not built or a weakness found so far.
   address bit on two leaves' up links, because no leaf of the synthesis
   build can address outside its 4,096-bit window. It depends on the
   netlist's net names, and it covers no reset during traffic.
-- The last .ci/run took 39 minutes, above the half hour it aims at. The
+- The last .ci/run took 52 minutes, above the half hour it aims at. The
   network benches, the net build and the network mutants added about a
   quarter to the work of a run, and the engine's benches add two builds and
   141 runs. The run has not yet been made cheaper.
